@@ -1,0 +1,878 @@
+Pontefract-DSP interface specification
+======================================
+
+The engine equalizes and carrier-recovers up to ``CONTEXTS`` independent
+subcarriers (contexts) on one time-multiplexed datapath. Every clock cycle it
+can take one block of one context: ``2P`` T/2-spaced samples per polarization
+in, ``P`` symbols per polarization out, as soft decisions. This document states
+everything that is visible at the ports and in the registers. A reference
+model and a testbench can be written from it alone.
+
+Each context's output depends only on its own input stream and on its own
+configuration. Traffic, stalls, resets and reconfiguration of other contexts
+never change a bit of it.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Default
+     - Legal values
+     - Meaning
+   * - ``P``
+     - 32
+     - 8, 16, 24, 32
+     - symbols per polarization per block
+   * - ``CONTEXTS``
+     - 8
+     - 2 to 16
+     - contexts with their own configuration and state
+   * - ``TAPS``
+     - 11
+     - odd, 7 to 15
+     - T/2-spaced taps of each of the four FFE filters
+   * - ``PHASES``
+     - 16
+     - 8, 16, 32
+     - test phases of the blind phase search
+   * - ``INGRESS_DEPTH``
+     - 4
+     - fixed
+     - ingress FIFO blocks per context
+   * - ``EGRESS_DEPTH``
+     - 4
+     - fixed
+     - egress queue blocks per context
+   * - ``PENDING``
+     - 4
+     - fixed
+     - tap updates waiting per context
+   * - ``R``
+     - 2
+     - fixed
+     - rounds of update delay
+   * - ``S``
+     - 4
+     - fixed
+     - adapted symbols per polarization per block
+
+Builds set ``P``, ``CONTEXTS``, ``TAPS`` and ``PHASES`` through the package
+defines ``PF_SYMS``, ``PF_CONTEXTS``, ``PF_TAPS`` and ``PF_PHASES``. The top's
+parameters of the same names must match them. ``CTX_W`` is
+``max(1, clog2(CONTEXTS))``.
+
+Ports
+-----
+
+There is one clock and one reset. The APB port runs on the core clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk_i``
+     - in
+     - 1
+     - core clock, 425 MHz on ASAP7
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low, released through a synchronizer
+   * - ``s_axis_tvalid_i``
+     - in
+     - 1
+     - ingress beat valid
+   * - ``s_axis_tready_o``
+     - out
+     - 1
+     - high whenever the engine is out of reset
+   * - ``s_axis_tdata_i``
+     - in
+     - ``64P``
+     - one block of samples, layout below
+   * - ``s_axis_tdest_i``
+     - in
+     - ``CTX_W``
+     - context of the block
+   * - ``m_axis_tvalid_o``
+     - out
+     - 1
+     - egress beat valid
+   * - ``m_axis_tready_i``
+     - in
+     - ``CONTEXTS``
+     - one ready bit per destination context
+   * - ``m_axis_tdata_o``
+     - out
+     - ``40P``
+     - up to ``8P`` LLR fields of 5 bits
+   * - ``m_axis_tdest_o``
+     - out
+     - ``CTX_W``
+     - context of the beat
+   * - ``m_axis_tuser_o``
+     - out
+     - ``TUSER_W``
+     - LLR count, sequence number, epoch, lock, restart
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``paddr_i``
+     - in
+     - 12
+     - byte address, bits 1:0 ignored
+   * - ``pwdata_i``
+     - in
+     - 32
+     - write data
+   * - ``pstrb_i``
+     - in
+     - 4
+     - byte strobes for writes
+   * - ``pprot_i``
+     - in
+     - 3
+     - ignored
+   * - ``prdata_o``
+     - out
+     - 32
+     - read data
+   * - ``pready_o``
+     - out
+     - 1
+     - high out of reset, so every access takes no wait state
+   * - ``pslverr_o``
+     - out
+     - 1
+     - access to an unmapped address
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt
+
+Ingress stream
+--------------
+
+A beat is one block of one context. Sample ``s`` (0 to ``2P-1``, 0 earliest)
+of polarization ``p`` (0 for X, 1 for Y) occupies ``s_axis_tdata_i`` bits
+``16*(p*2P + s)`` upwards: the in-phase part in the low byte and the
+quadrature part in the high byte, both two's complement. There is no TLAST or
+TKEEP.
+
+``s_axis_tready_o`` is high in every cycle out of reset, because the
+channelizer upstream cannot be stalled and a full FIFO must not hold up other
+contexts. A beat is accepted, or dropped as listed in the error table, in the
+cycle in which ``s_axis_tvalid_i`` is high.
+
+Every accepted beat of context ``c`` gets the context's next sequence number
+(``SEQ_W`` = 16 bits, wrapping, reset to 0 by the global reset only). The
+number comes back with the block's LLRs in TUSER. Dropped beats get no
+number.
+
+Arrival contract
+~~~~~~~~~~~~~~~~
+
+A context holding ``k`` slots may receive at most ``ceil(k*n/32) + 1`` beats in
+any ``n`` consecutive cycles. Under this contract the four-block FIFO never
+overflows, because the calendar serves every held group once in every eight
+cycles.
+
+Calendar
+--------
+
+A round is 32 cycles and every cycle of it is a slot. The slot index is the
+cycle count since reset release modulo 32. The slots form eight groups: group
+``g`` holds slots ``g``, ``g+8``, ``g+16`` and ``g+24``. A context's share is a
+number of groups (0 to 8), so it holds ``k = 4*groups`` slots and is served up
+to ``k*P/32`` symbols per clock. At most eight contexts hold slots at once.
+
+In every slot the engine issues the head block of the slot's owner, if its
+FIFO holds one. An owned slot with an empty FIFO is a bubble and counts an
+underrun. A slot of a free or draining group is a bubble without a count.
+Behind the issue point the pipeline never stalls.
+
+Groups are assigned by commits only. A commit never moves another context's
+groups:
+
+- A context whose group count is unchanged keeps its groups.
+- A context that grows keeps its groups and takes the lowest-numbered free
+  groups.
+- A context that shrinks releases its highest-numbered groups.
+- A context that goes to zero groups starts draining, described under
+  reconfiguration.
+
+Signal processing
+-----------------
+
+This section defines the output bit-exactly. A block is processed with the
+configuration snapshot taken when it was issued, so a commit affects exactly
+the blocks issued after it.
+
+Notation
+~~~~~~~~
+
+- ``rnd(x, n) = floor((x + 2^(n-1)) / 2^n)`` for ``n >= 1``, and
+  ``rnd(x, 0) = x``. It is an arithmetic right shift with rounding half up.
+- ``x >>> n`` is ``floor(x / 2^n)``.
+- ``sat(x, w)`` clamps ``x`` to ``[-2^(w-1), 2^(w-1)-1]``.
+- A complex value has real part ``re`` and imaginary part ``im``. Products
+  are exact integers unless rounded explicitly.
+- ``cos_t[m]`` and ``sin_t[m]``, ``m`` = 0 to 1023, are
+  ``round(1024*cos(2*pi*m/1024))`` and ``round(1024*sin(2*pi*m/1024))``,
+  rounded half away from zero. ``idx(phi) = phi >> 6`` turns a 16-bit phase
+  in turns (65536 is one turn) into a table index.
+- ``derot(z, m)`` rotates by minus the table angle:
+  ``re = sat(rnd(z.re*cos_t[m] + z.im*sin_t[m], 10), 12)``,
+  ``im = sat(rnd(z.im*cos_t[m] - z.re*sin_t[m], 10), 12)``.
+- ``rot(z, m, w)`` rotates by plus the table angle:
+  ``re = sat(rnd(z.re*cos_t[m] - z.im*sin_t[m], 10), w)``,
+  ``im = sat(rnd(z.im*cos_t[m] + z.re*sin_t[m], 10), w)``.
+- ``quad(z)`` is 0 for ``re >= 0, im >= 0``, 1 for ``re < 0, im >= 0``, 2 for
+  ``re < 0, im < 0`` and 3 for ``re >= 0, im < 0``. A +90 degree rotation adds
+  one modulo 4.
+
+Per-context state and restart
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each context carries a generation. The global reset, a soft reset and a
+commit that changes ``format``, ``groups``, ``pilot_period`` or ``upd_log2``
+start a new generation. The first block issued in a new generation is the
+restart block (TUSER restart bit set). Every stage starts the restart block
+from the initial state listed with that stage. Tap updates formed from older
+generations are discarded. ``n``, the block index, is the block's sequence
+number minus that of its generation's restart block, modulo 2^16.
+
+FFE
+~~~
+
+Per polarization ``i`` the extended input ``x_i`` has ``2P + TAPS - 1``
+samples: the last ``TAPS-1`` samples of the context's previous block (zeros
+for the restart block) followed by the block's ``2P`` samples. With
+``c = (TAPS-1)/2`` and ``off = c mod 2``, output ``o`` (X, Y) at symbol ``k``
+(0 to ``P-1``) is::
+
+  acc   = sum over i in {X,Y}, t = 0..TAPS-1 of  h[o][i][t] * x_i[2k + t + off]
+  y_o[k] = sat(rnd(acc.re, 8), 12) + j*sat(rnd(acc.im, 8), 12)
+
+``h[o][i][t]`` are the multiplier taps: the stored 22-bit taps ``H`` shifted
+right by 10 (``H >>> 10``, 12 bits). The initial stored taps are
+``H[X][X][c] = H[Y][Y][c] = 2^20`` (1.0) and zero elsewhere. Symbol ``k`` of
+the output lines up with input sample ``2k - 2*floor(c/2)``, so the channel
+generator must place symbol centers on even samples.
+
+Tap updates
+~~~~~~~~~~~
+
+The update delay is ``D = 4*R*groups = 8*groups`` blocks, fixed per
+generation. An update period is ``U = 2^upd_log2`` blocks. When block ``n``
+ends a period (``(n+1) mod U = 0``) and ``adapt_en`` is set, an update is
+formed from the gradient accumulated over the period and is added to the
+stored taps exactly when block ``n + D`` is issued, before that block is
+filtered: ``H = sat(H + delta, 22)`` component by component. A commit is
+legal only if ``U * PENDING >= D``.
+
+The adapted symbols of a block are ``k_s = s*P/S``, ``s`` = 0 to ``S-1``. For
+each, and each output ``o``, an error ``e_o`` (12-bit complex) is formed and
+the gradient accumulates::
+
+  G[o][i][t] += e_o * conj(x_i[2k_s + t + off])
+
+with ``re = e.re*x.re + e.im*x.im`` and ``im = e.im*x.re - e.re*x.im``, exact
+to 30 bits. The accumulator starts empty at the restart block and after every
+formed update. At the end of a period::
+
+  delta[o][i][t] = sat(rnd(G[o][i][t], mu), 22)
+
+where ``mu`` is ``mu_cma`` or ``mu_dd`` according to the mode of the block
+ending the period.
+
+A block is in CMA mode when fewer than ``cma_periods`` update periods have
+ended since the restart block (the count saturates at 4095), and in
+decision-directed mode otherwise.
+
+CMA error, for output X only: ``m = (y.re^2 + y.im^2) >>> 8``,
+``e = sat(rnd(y*(cma_radius - m), 6), 12)`` component by component. In CMA mode
+the Y-output error is zero, and at the end of the period the Y updates follow
+the X updates by the orthogonality constraint::
+
+  delta[Y][Y][t] =  conj(delta[X][X][TAPS-1-t])
+  delta[Y][X][t] = -conj(delta[X][Y][TAPS-1-t])
+
+Negation saturates to 22 bits.
+
+Decision-directed error, for both outputs: with the blind phase search output
+``s`` of that symbol, its decision ``d`` and the total phase ``theta`` applied
+to it (below), ``eps = d - s`` (13 bits) and ``e = rot(eps, idx(theta), 12)``.
+
+Frequency offset
+~~~~~~~~~~~~~~~~
+
+The statistic of block ``b`` uses the FFE outputs and the context's last FFE
+output of the previous block (``y_o[-1]``, zero for the restart block)::
+
+  v = sat(rnd(y_o[k] * conj(y_o[k-1]), 6), 12)      component by component
+  w = sat(rnd(v * v, 9), 12)
+  q = sat(rnd(w * w, 9), 12)
+  S_b = sum over o, k of q
+
+The average is ``A_b = A_(b-1) + ((S_b - A_(b-1)) >>> foe_alpha)`` on 20 bits,
+with ``A`` zero before the restart block. The angle ``a_b`` of ``A_b`` is
+found by the vectoring CORDIC below, and the frequency is
+``f_b = a_b >>> 2`` (16-bit turns per symbol), or zero when ``foe_en`` is
+clear.
+
+CORDIC, on 23-bit signed ``X = A.re``, ``Y = A.im`` and 16-bit angle ``a``:
+
+- If ``X < 0``: ``X = -X``, ``Y = -Y``, ``a = 32768``. Else ``a = 0``.
+- For ``i`` = 0 to 13: if ``Y >= 0`` then ``X, Y = X + (Y >>> i), Y - (X >>> i)``
+  and ``a = a + atan_t[i]``, else ``X, Y = X - (Y >>> i), Y + (X >>> i)`` and
+  ``a = a - atan_t[i]``, all modulo 2^16 for ``a``.
+- ``atan_t`` = 8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1.
+
+``a`` is read as signed. The phase accumulator ``Phi`` (16 bits, zero for the
+restart block) gives symbol ``k`` of block ``b`` the phase
+``phi[k] = Phi + (k+1)*f_b`` and then advances by ``P*f_b``. The FOE output is
+``z_o[k] = derot(y_o[k], idx(phi[k]))``. Block ``b`` is derotated with the
+estimate that includes block ``b`` itself.
+
+Blind phase search
+~~~~~~~~~~~~~~~~~~
+
+Each polarization is searched on its own, because the CMA leaves an
+arbitrary phase between the outputs. For DP-QPSK and DP-16-QAM the test
+phases cover a quarter turn: test phase ``b`` (0 to ``PHASES-1``) has table
+index ``mb = ((b - PHASES/2) * 256/PHASES) mod 1024``. For each symbol and test
+phase, ``r = derot(z, mb)``, its decision ``d(r)`` is taken (format section)
+and the distance is::
+
+  dist = min(|r.re - d.re| >> 3, 31)^2 + min(|r.im - d.im| >> 3, 31)^2
+
+Sub-block ``j`` is symbols ``8j`` to ``8j+7`` of the block, and ``D_j[b]`` is
+the sum of their distances. The window of sub-block ``j`` is
+``W_j[b] = D_(j-1)[b] + D_j[b]``, where ``D_(-1)`` is the last sub-block sum of
+the context's previous block (zero for the restart block). The estimate
+``bh_j`` is the ``b`` with the smallest ``W_j[b]``, the lowest such ``b`` on a
+tie.
+
+Unwrap keeps ``u`` per polarization, modulo ``4*PHASES``, with initial value
+``PHASES/2``. For each sub-block in order::
+
+  delta = (bh_j - u) mod PHASES;  if delta >= PHASES/2: delta -= PHASES
+  u     = (u + delta) mod 4*PHASES
+
+The sub-block's phase in table units is
+``mu_j = ((u - PHASES/2) mod 4*PHASES) * 256/PHASES`` and its output is
+``s = derot(z, mu_j)``, with decision ``d(s)``. The total phase used by the
+decision-directed error is ``theta = phi[k] + mu_j*64`` modulo 2^16.
+
+Pilots, frame lock and slips
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``pilot_period = N`` (40 to 256, or 0 for none) every frame of ``N``
+symbols begins with two pilot symbols per polarization. With ``C`` the
+format's corner point in quadrant 0, polarization X sends ``(C, C)`` and
+polarization Y sends ``(C, -C)``. The overhead is ``2/N``, 5% at 40 and 0.8%
+at 256. The two polarizations differ by more than a rotation, so a swap of
+the outputs is detected.
+
+The context counts symbols since the restart block modulo ``N``. Lane ``k`` of
+a block is at frame position ``pos = (count + k) mod N``. The lock state
+machine runs once per lane, in lane order, on the blind phase search outputs
+``s_X``, ``s_Y``. Its initial state is HUNT with hunt count zero, no swap,
+rotations zero, and no pending pilot.
+
+HUNT. Each frame position has a score (0 to 15) and the last quadrant pair
+seen there. The hunt count ``h`` is the number of lanes processed since HUNT
+was entered. If ``h < N`` the position is new: its quadrant pair is stored
+and its score set to 0. Otherwise a hit is ``quad(s_X)`` and ``quad(s_Y)``
+both equal to the stored pair. A hit adds one to the score (saturating at 15)
+and a miss sets it to 0. The quadrant pair is then stored. When the score
+reaches 8 the position becomes the pilot position ``qp`` and the state becomes
+VERIFY from the next lane on. Old scores are never used, because every
+position is new again when HUNT is entered.
+
+VERIFY. At position ``qp`` the quadrants ``a0_X``, ``a0_Y`` are recorded. At
+position ``qp+1`` (mod ``N``), if ``a0`` was recorded in this state, with
+``pr_o = (quad(s_o) - a0_o) mod 4``:
+
+- ``pr_X = 0`` and ``pr_Y = 2``: no swap.
+- ``pr_X = 2`` and ``pr_Y = 0``: swap.
+- otherwise HUNT is entered from the next lane on.
+
+On success the state becomes LOCKED from the next lane on, with the swap flag
+as found and the rotation of each stream set to its ``a0`` (the ``a0`` of
+output Y for stream X when swapped). The lock-acquired event is raised.
+
+LOCKED. Streams are ``(w_X, w_Y) = (s_X, s_Y)``, or ``(s_Y, s_X)`` when
+swapped. At position ``qp`` the quadrants ``a0`` of both streams are recorded.
+At position ``qp+1`` the frame is good when
+``(quad(w_X) - a0_X) mod 4 = 0`` and ``(quad(w_Y) - a0_Y) mod 4 = 2``. A bad
+frame adds one to the bad-frame count and the fourth consecutive bad frame
+enters HUNT from the next lane on (lock-lost event). A good frame clears the
+count and, for each stream whose ``a0`` differs from its rotation, checks the
+slip candidate. If the candidate equals ``a0`` it becomes the rotation from the
+next lane on (slip event) and the candidate is cleared. Otherwise ``a0``
+becomes the candidate. A good frame whose ``a0`` equals the rotation clears
+that stream's candidate. A bad frame leaves the candidates alone. A pilot
+pair may straddle two blocks.
+
+Entering HUNT clears the swap flag, rotations, candidates and bad-frame
+count.
+
+Output of each lane: streams ``w`` rotated by minus their rotation times 90
+degrees. Rotation 1 maps ``(re, im)`` to ``(im, -re)``, 2 to ``(-re, -im)``
+and 3 to ``(-im, re)``, with negation saturating to 12 bits. In HUNT and
+VERIFY the streams are ``s`` unchanged. A lane processed in LOCKED at
+position ``qp`` or ``qp+1`` is a pilot and is removed from the output.
+
+A slip is corrected at the second good frame after it, so every 90-degree
+step is corrected within two pilot periods, including one landing on a
+pilot. With pilots off there is no lock, no removal and no slip correction,
+and the slip target does not apply.
+
+Formats and soft decisions
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``L`` is the context's ``sym_level``. Bits are listed in their output order.
+An LLR is positive for bit 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - Points
+     - Labels
+     - Metrics ``lam`` of ``s`` (``x = s.re``, ``y = s.im``)
+     - Symmetry
+   * - DP-BPSK
+     - ``x`` in ``{-L, L}``
+     - b0: ``+L`` is 0
+     - ``x``
+     - half turn
+   * - DP-QPSK
+     - ``{-L, L}`` squared
+     - b0 from ``x``, b1 from ``y``, ``+L`` is 0
+     - ``x``, ``y``
+     - quarter turn
+   * - DP-8-QAM
+     - ``x`` in ``{-3L, -L, L, 3L}``, ``y`` in ``{-L, L}``
+     - b0 b1 from ``x``, b2 from ``y``
+     - ``g0(x)``, ``g1(x)``, ``y``
+     - half turn
+   * - DP-16-QAM
+     - ``{-3L, -L, L, 3L}`` squared
+     - b0 b1 from ``x``, b2 b3 from ``y``
+     - ``g0(x)``, ``g1(x)``, ``g0(y)``, ``g1(y)``
+     - quarter turn
+
+The 4-level labels are Gray: ``+3L`` is 01, ``+L`` is 00, ``-L`` is 10,
+``-3L`` is 11. The max-log metrics, in units of ``4L/sigma^2``, are
+``g0(x) = x`` for ``|x| <= 2L``, ``2(x - L)`` above ``2L`` and ``2(x + L)``
+below ``-2L``, and ``g1(x) = 2L - |x|``. Decisions ``d(r)`` take the nearest
+point per component: the sign is positive for a component at or above 0,
+and the magnitude is ``3L`` only when the component's magnitude exceeds
+``2L``. The decision therefore always agrees with the LLR signs. The corner point ``C`` is ``L + jL``, or ``3L + j3L`` for
+16-QAM. This build implements DP-QPSK only (``BUILD1`` formats field). A
+commit that selects a format this build does not implement is rejected.
+
+For the half-turn formats the test phases cover a half turn and the unwrap
+and slip steps are half turns. DP-BPSK keeps the orthogonality constraint in
+decision-directed mode as well, because a CMA cost cannot separate two BPSK
+streams sent on an elliptical polarization state.
+
+LLR codes
+~~~~~~~~~
+
+For each metric, ``t = lam * llr_scale`` and ``q = t >>> 8``. The code is
+``sat(q, 5)``, or ``sat(q, 4)`` sign-extended to 5 bits when ``llr_width4``
+is set. A code ``c`` stands for the value ``c + 1/2``, so there is no zero
+level and the sign bit always equals the hard decision.
+
+Egress stream
+-------------
+
+A beat carries the LLRs of one block. Fields are packed from bit 0, five
+bits each: for each non-pilot lane ``k`` in order, stream X then stream Y,
+bits in the order above. Unused fields are zero.
+
+.. list-table:: TUSER layout, LSB first
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - count
+     - ``clog2(8P+1)``
+     - number of LLR fields
+   * - seq
+     - 16
+     - sequence number of the block's ingress beat
+   * - epoch
+     - 8
+     - the context's configuration epoch at issue
+   * - lock
+     - 1
+     - LOCKED after the block's last lane
+   * - restart
+     - 1
+     - the block is a restart block
+
+Ready and ownership
+~~~~~~~~~~~~~~~~~~~
+
+The sink drives one ready bit per context. A ready bit is a level that
+reflects the sink's buffer space and must never depend on
+``m_axis_tvalid_o``. A beat transfers in a cycle in which
+``m_axis_tvalid_o`` and the ready bit of ``m_axis_tdest_o`` are both high.
+The outputs may depend on ``m_axis_tready_i`` in the same cycle.
+
+Egress cycles are owned. Cycle ``t`` belongs to the context that owned issue
+slot ``t - L``, where ``L`` is the ``LATENCY`` register, by the calendar that
+was in force at that slot. In each cycle:
+
+1. If the owner's queue holds a block and its ready bit is high, the owner's
+   head block is presented.
+2. Otherwise the next context in round-robin order after the last one
+   granted this way, whose queue holds a block and whose ready bit is high,
+   is presented.
+3. Otherwise, if the owner's queue holds a block, it is presented and does
+   not transfer.
+4. Otherwise ``m_axis_tvalid_o`` is low.
+
+A beat that does not transfer stays at the head of its queue. TDEST and TDATA
+can therefore change while TVALID is high without a transfer, which departs
+from the AXI4-Stream rule on purpose. A context whose ready bit is high in
+its own cycles never overflows, whatever the other contexts do. Each
+context's beats leave in sequence-number order.
+
+When a finished block finds its context's queue full it is dropped and
+counted, and the overflow flag is set. Processing continues, so the
+context's loops stay exact and later blocks are bit-identical to an
+unstalled run.
+
+Reconfiguration and reset
+-------------------------
+
+Software writes the shadow registers of a context and writes 1 to its
+``CONTROL.commit``. Requests and shadow writes whose access phase falls in a
+slot up to 23 are sampled at the end of slot 23 and applied at the next round
+start (slot 0). Later ones wait for the round after. At the round start the
+pending commits are applied in context order against the free groups. A
+commit is rejected whole, with the commit-reject flag and no other effect,
+when a field is illegal or too few groups are free. An applied commit copies
+the sampled shadow to the active registers, increments the epoch and, for a
+restarting change, the generation. Blocks issued from that round start on use
+the new configuration.
+
+A commit to zero groups drains the context. Its FIFO is flushed (counted as
+drops) and no block is issued, but its groups stay reserved, and so do the
+egress cycles they own, until no block of the context is in flight and its
+egress queue is empty at a sample point. They are released at the round start
+that follows. ``LIVE.draining`` shows the state. A commit of another context
+cannot take reserved groups.
+
+``CONTROL.soft_reset`` is sampled and applied the same way. It flushes the
+context's FIFO, increments epoch and generation, and drops the context's
+older-generation blocks at egress, both queued and still in the pipeline
+(counted as reset drops). Other contexts are not affected. A commit and a
+soft reset applied together act as one restarting commit that also flushes.
+
+The global reset clears all state, sets every register to its reset value
+and leaves every context without groups. While the synchronized reset is
+asserted ``s_axis_tready_o``, ``m_axis_tvalid_o`` and ``pready_o`` are low.
+The first cycle after it ends already accepts a beat and an APB access. There
+is one clock domain, so there is no partial reset.
+
+Registers
+---------
+
+Registers are 32 bits wide on word addresses. Reserved bits read 0 and
+ignore writes. Writes honor ``pstrb_i`` bytes. An access to an address not
+listed, or to a context at or above ``CONTEXTS``, returns ``PSLVERR``, reads
+0 and writes nothing. Writes to read-only registers are ignored.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x50460001
+     - block identifier and version
+   * - 0x004
+     - BUILD0
+     - RO
+     - build
+     - [7:0] P, [15:8] CONTEXTS, [23:16] TAPS, [31:24] PHASES
+   * - 0x008
+     - BUILD1
+     - RO
+     - build
+     - [3:0] EGRESS_DEPTH, [7:4] INGRESS_DEPTH, [11:8] PENDING, [15:12] R,
+       [19:16] S, [23:20] formats implemented (bit per format code)
+   * - 0x00C
+     - LATENCY
+     - RO
+     - build
+     - [7:0] egress ownership delay ``L`` in cycles
+   * - 0x010
+     - ROUND
+     - RO
+     - 0
+     - [4:0] slot index of the access phase, [31:8] round count
+   * - 0x014
+     - GROUP_OWNER
+     - RO
+     - 0
+     - [4g+3:4g] owner of group ``g``
+   * - 0x018
+     - GROUP_STATE
+     - RO
+     - 0
+     - [7:0] group held, [15:8] group reserved by a draining context
+   * - 0x01C
+     - GLOBAL_STATUS
+     - W1C
+     - 0
+     - [0] beat with TDEST at or above CONTEXTS
+   * - 0x020
+     - GLOBAL_IRQ_MASK
+     - RW
+     - 0
+     - [0] interrupt enable for GLOBAL_STATUS[0]
+   * - 0x024
+     - IRQ_PENDING
+     - RO
+     - 0
+     - [15:0] context ``c`` has a masked status bit set, [31] global
+   * - 0x028
+     - BAD_TDEST_COUNT
+     - RC
+     - 0
+     - [15:0] dropped beats with a bad TDEST
+
+Context registers
+~~~~~~~~~~~~~~~~~
+
+Context ``c`` has its registers at ``0x100 + 0x80*c`` plus the offset below.
+The CFG registers are the shadow copy. ACT_CFG registers read the active
+copy with the same layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - CFG0
+     - RW
+     - 0x10000001
+     - [1:0] format, [7:4] groups, [16:8] pilot_period, [20] llr_width4,
+       [31:24] llr_scale
+   * - 0x04
+     - CFG1
+     - RW
+     - 0x0040C924
+     - [2:0] upd_log2, [8:4] mu_cma, [14:10] mu_dd, [15] adapt_en,
+       [27:16] cma_periods
+   * - 0x08
+     - CFG2
+     - RW
+     - 0x00800080
+     - [15:0] cma_radius, [26:16] sym_level
+   * - 0x0C
+     - CFG3
+     - RW
+     - 0x00000014
+     - [3:0] foe_alpha, [4] foe_en
+   * - 0x10
+     - CONTROL
+     - RW
+     - 0
+     - write [0] 1 to request a commit, [1] 1 to request a soft reset, read
+       [0] commit pending, [1] soft reset pending
+   * - 0x14
+     - STATUS
+     - W1C
+     - 0
+     - [0] ingress drop, [1] underrun, [2] egress overflow, [3] commit
+       rejected, [4] lock acquired, [5] lock lost, [6] slip corrected, [7]
+       reset drop
+   * - 0x18
+     - IRQ_MASK
+     - RW
+     - 0
+     - [7:0] enables of the STATUS bits
+   * - 0x1C
+     - LIVE
+     - RO
+     - 0
+     - [0] draining, [1] locked, [2] swapped, [3] decision-directed,
+       [15:8] epoch, [19:16] generation, [30:24] update delay ``D``
+   * - 0x20 to 0x2C
+     - ACT_CFG0 to ACT_CFG3
+     - RO
+     - as CFG
+     - active configuration
+   * - 0x30
+     - CNT_DROP
+     - RC
+     - 0
+     - [15:0] dropped and flushed ingress beats
+   * - 0x34
+     - CNT_UNDERRUN
+     - RC
+     - 0
+     - [15:0] owned slots with an empty FIFO
+   * - 0x38
+     - CNT_OVERFLOW
+     - RC
+     - 0
+     - [15:0] blocks dropped at a full egress queue
+   * - 0x3C
+     - CNT_SLIP
+     - RC
+     - 0
+     - [15:0] corrected slips
+   * - 0x40
+     - CNT_LOSS
+     - RC
+     - 0
+     - [15:0] lock losses
+   * - 0x44
+     - CNT_RESET_DROP
+     - RC
+     - 0
+     - [15:0] blocks dropped by a soft reset at egress
+   * - 0x48
+     - CNT_BLOCKS
+     - RC
+     - 0
+     - [31:0] beats transferred, wrapping
+
+The 16-bit counters saturate at 0xFFFF. An RC register is cleared by any
+write to it. ``IRQ_PENDING`` and ``irq_o`` are the OR of the STATUS bits
+under their masks.
+
+Legal values for a commit: a format this build implements, ``groups`` up to
+8, ``pilot_period`` 0 or 40 to 256, ``upd_log2`` up to 6, and
+``2^upd_log2 * PENDING >= 8*groups``. The reset values give a QPSK context
+without groups.
+
+Concurrent requests
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - Ingress beat and scheduler read on one FIFO in one cycle
+     - Both happen. Fullness is judged on the occupancy at the start of the
+       cycle, so a beat for a full FIFO is dropped even if a block leaves in
+       the same cycle. A beat is never issued in the cycle it arrives.
+   * - Commit or soft reset request at the sample point
+     - An access phase in slot 23 or earlier is sampled, one in slot 24 or
+       later waits a round.
+   * - Two commits in one round
+     - Applied in context order. A later context sees the groups that
+       earlier ones released and took.
+   * - Shadow write while a commit is pending
+     - The shadow value at the sample point is committed.
+   * - A second commit request while one is pending
+     - No effect. One commit is applied.
+   * - Due update and newly formed update of one context in one cycle
+     - Both take effect. The due update is applied to the block being issued
+       and the new one waits for its own target.
+   * - Demapper write and egress read on a full queue
+     - The finished block is dropped, judged on the occupancy at the start of
+       the cycle.
+   * - Sticky status set and write-one-to-clear in one cycle
+     - The bit stays set.
+   * - Counter increment and read in one cycle
+     - The read returns the value before the increment.
+   * - Counter increment and clear in one cycle
+     - The counter becomes 1, so no event is lost.
+   * - Soft reset with blocks of the context in flight
+     - Older-generation blocks are dropped at egress and counted, queued or
+       not.
+   * - Owner and round-robin candidate in one egress cycle
+     - The owner wins when its queue holds a block and its ready bit is high.
+   * - Draining groups requested by another commit
+     - The other commit is rejected.
+
+Errors
+------
+
+No error is fatal. Every case below is dropped, counted and flagged as
+listed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Dropped
+     - Counter
+     - Flag
+   * - TDEST at or above CONTEXTS
+     - the beat
+     - BAD_TDEST_COUNT
+     - GLOBAL_STATUS[0]
+   * - Beat for a context without groups or draining
+     - the beat
+     - CNT_DROP
+     - STATUS[0]
+   * - Beat for a full FIFO
+     - the beat
+     - CNT_DROP
+     - STATUS[0]
+   * - FIFO flushed by soft reset or drain
+     - the queued beats
+     - CNT_DROP
+     - STATUS[0]
+   * - Owned slot with an empty FIFO
+     - nothing
+     - CNT_UNDERRUN
+     - STATUS[1]
+   * - Finished block at a full egress queue
+     - the block
+     - CNT_OVERFLOW
+     - STATUS[2]
+   * - Illegal commit or too few free groups
+     - the commit
+     - none
+     - STATUS[3]
+   * - Lock lost
+     - nothing
+     - CNT_LOSS
+     - STATUS[5]
+   * - Slip corrected
+     - nothing
+     - CNT_SLIP
+     - STATUS[6]
+   * - Older-generation block at egress after a soft reset
+     - the block
+     - CNT_RESET_DROP
+     - STATUS[7]
+   * - Unmapped APB address
+     - the access
+     - none
+     - ``PSLVERR``

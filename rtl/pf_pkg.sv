@@ -1,0 +1,232 @@
+// Shared parameters, descriptor and configuration types of the engine.
+`ifndef PF_SYMS
+`define PF_SYMS 32
+`endif
+`ifndef PF_CONTEXTS
+`define PF_CONTEXTS 8
+`endif
+`ifndef PF_TAPS
+`define PF_TAPS 11
+`endif
+`ifndef PF_PHASES
+`define PF_PHASES 16
+`endif
+
+package pf_pkg;
+
+  // BUILD PARAMETERS
+  localparam int unsigned P = `PF_SYMS;  // symbols per polarization per block
+  localparam int unsigned CONTEXTS = `PF_CONTEXTS;
+  localparam int unsigned TAPS = `PF_TAPS;  // T/2-spaced, odd
+  localparam int unsigned PHASES = `PF_PHASES;  // test phases, power of two
+
+  localparam int unsigned EGRESS_DEPTH = 4;  // blocks per context
+  localparam int unsigned INGRESS_DEPTH = 4;  // blocks per context
+  localparam int unsigned PENDING = 4;  // tap updates in flight per context
+  localparam int unsigned UPDATE_ROUNDS = 2;  // R in D = k*R
+  localparam int unsigned ADAPT_SYMS = 4;  // S, adapted symbols per polarization per block
+  localparam int unsigned SUB_SYMS = 8;  // BPS sub-block
+  localparam logic [3:0] FORMATS_BUILT = 4'b0010;  // bit per pf_format_e value
+
+  // DERIVED SIZES
+  localparam int unsigned POLS = 2;
+  localparam int unsigned SAMPLES = 2 * P;  // T/2 samples per polarization per block
+  localparam int unsigned CTX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
+  localparam int unsigned CENTER_TAP = (TAPS - 1) / 2;
+  localparam int unsigned TAIL = TAPS - 1;  // samples carried to the next block
+  localparam int unsigned TAP_OFFSET = CENTER_TAP % 2;  // first sample of symbol 0's window
+  localparam int unsigned SUBS = (P >= SUB_SYMS) ? P / SUB_SYMS : 1;
+  localparam int unsigned SUB_LEN = P / SUBS;
+  localparam int unsigned ADAPT_STRIDE = P / ADAPT_SYMS;
+
+  // CALENDAR
+  localparam int unsigned ROUND_SLOTS = 32;
+  localparam int unsigned GROUPS = 8;
+  localparam int unsigned SLOT_W = 5;
+  localparam int unsigned GROUP_W = 3;
+  localparam int unsigned SHARE_W = 4;  // groups held, 0 to 8
+  localparam int unsigned COMMIT_SAMPLE_SLOT = 24;
+
+  // NUMBER FORMATS
+  localparam int unsigned SAMPLE_W = 8;
+  localparam int unsigned SYM_W = 12;  // FFE output and every later symbol
+  localparam int unsigned TAP_W = 12;  // tap bits seen by the multipliers
+  localparam int unsigned TAP_GUARD = 10;
+  localparam int unsigned TAP_STORE_W = TAP_W + TAP_GUARD;
+  localparam int unsigned TAP_ONE_SHIFT = 10;  // 1.0 at multiplier level is 2**10
+  localparam int unsigned FFE_ACC_W = 28;
+  localparam int unsigned FFE_SHIFT = 8;
+  localparam int unsigned ERR_W = 12;
+  localparam int unsigned GRAD_W = 30;
+  localparam int unsigned CMA_MAG_SHIFT = 8;
+  localparam int unsigned CMA_ERR_SHIFT = 6;
+  localparam int unsigned PHASE_W = 16;  // carrier phase in turns
+  localparam int unsigned LUT_W = 10;  // phasor table index bits
+  localparam int unsigned TRIG_W = 12;  // phasor component, 1.0 = 1024
+  localparam int unsigned TRIG_SHIFT = 10;
+  localparam int unsigned FOE_V_SHIFT = 6;
+  localparam int unsigned FOE_SQ_SHIFT = 9;
+  localparam int unsigned FOE_STAT_W = 20;
+  localparam int unsigned FOE_AVG_W = 20;
+  localparam int unsigned CORDIC_ITERS = 14;
+  localparam int unsigned CORDIC_W = 23;
+  localparam int unsigned BPS_DIST_SHIFT = 3;
+  localparam int unsigned BPS_DIST_CAP = 31;
+  localparam int unsigned BPS_SUM_W = 16;
+  localparam int unsigned UNWRAP_W = $clog2(4 * PHASES);
+  localparam int unsigned LLR_W = 5;
+  localparam int unsigned LLR_SHIFT = 8;
+  localparam int unsigned LLR_FIELDS = 8 * P;
+
+  // PILOTS
+  localparam int unsigned PERIOD_W = 9;
+  localparam int unsigned PERIOD_MIN = 40;
+  localparam int unsigned PERIOD_MAX = 256;
+  localparam int unsigned SCORE_W = 4;
+  localparam int unsigned LOCK_HITS = 8;
+  localparam int unsigned LOSS_FRAMES = 4;
+
+  // STREAM FIELDS
+  localparam int unsigned SEQ_W = 16;
+  localparam int unsigned EPOCH_W = 8;
+  localparam int unsigned GEN_W = 4;
+  localparam int unsigned IN_DATA_W = POLS * SAMPLES * 2 * SAMPLE_W;
+  localparam int unsigned OUT_DATA_W = LLR_FIELDS * LLR_W;
+  localparam int unsigned LLR_COUNT_W = $clog2(LLR_FIELDS + 1);
+  localparam int unsigned TUSER_W = LLR_COUNT_W + SEQ_W + EPOCH_W + 2;
+
+  // APB
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned COUNT_W = 16;
+
+  // ADAPTATION FIELDS
+  localparam int unsigned UPD_LOG2_W = 3;
+  localparam int unsigned UPD_LOG2_MAX = 6;
+  localparam int unsigned MU_W = 5;
+  localparam int unsigned CMA_PERIODS_W = 12;
+  localparam int unsigned RADIUS_W = 16;
+  localparam int unsigned LEVEL_W = 11;
+  localparam int unsigned ALPHA_W = 4;
+  localparam int unsigned SCALE_W = 8;
+  localparam int unsigned DELAY_W = 7;  // update delay D in blocks, at most 64
+
+  typedef enum logic [1:0] {
+    FMT_BPSK  = 2'd0,
+    FMT_QPSK  = 2'd1,
+    FMT_8QAM  = 2'd2,
+    FMT_16QAM = 2'd3
+  } pf_format_e;
+
+  typedef enum logic [1:0] {
+    LOCK_HUNT   = 2'd0,
+    LOCK_VERIFY = 2'd1,
+    LOCK_LOCKED = 2'd2
+  } pf_lock_e;
+
+  typedef logic signed [SAMPLE_W-1:0] sample_t;
+  typedef logic signed [SYM_W-1:0] sym_t;
+
+  typedef struct packed {
+    sym_t im;
+    sym_t re;
+  } cplx_t;
+
+  typedef struct packed {
+    logic signed [SAMPLE_W-1:0] im;
+    logic signed [SAMPLE_W-1:0] re;
+  } csample_t;
+
+  typedef struct packed {
+    logic signed [TAP_STORE_W-1:0] im;
+    logic signed [TAP_STORE_W-1:0] re;
+  } ctap_t;
+
+  typedef struct packed {
+    logic signed [GRAD_W-1:0] im;
+    logic signed [GRAD_W-1:0] re;
+  } cgrad_t;
+
+  // Active configuration of one context, snapshot carried by every block
+  typedef struct packed {
+    pf_format_e format;
+    logic [SHARE_W-1:0] groups;
+    logic [PERIOD_W-1:0] pilot_period;
+    logic llr_width4;
+    logic [SCALE_W-1:0] llr_scale;
+    logic [UPD_LOG2_W-1:0] upd_log2;
+    logic [MU_W-1:0] mu_cma;
+    logic [MU_W-1:0] mu_dd;
+    logic adapt_en;
+    logic [CMA_PERIODS_W-1:0] cma_periods;
+    logic [RADIUS_W-1:0] cma_radius;
+    logic [LEVEL_W-1:0] sym_level;
+    logic [ALPHA_W-1:0] foe_alpha;
+    logic foe_en;
+    logic [DELAY_W-1:0] delay;  // D = 8 * groups
+  } pf_cfg_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [CTX_W-1:0] ctx;
+    logic [SEQ_W-1:0] seq;
+    logic [EPOCH_W-1:0] epoch;
+    logic [GEN_W-1:0] gen;
+    logic restart;
+    pf_cfg_t cfg;
+  } pf_desc_t;
+
+  // Commit and soft reset requests from the register bank
+  typedef struct packed {
+    logic commit;
+    logic soft_reset;
+    pf_cfg_t shadow;
+  } pf_ctx_req_t;
+
+  // Per-context event pulses for the status block
+  typedef struct packed {
+    logic ingress_drop;
+    logic underrun;
+    logic egress_overflow;
+    logic commit_reject;
+    logic lock_acquired;
+    logic lock_lost;
+    logic slip;
+    logic reset_drop;
+  } pf_ctx_event_t;
+
+  typedef struct packed {
+    logic commit_pending;
+    logic reset_pending;
+    logic draining;
+    logic locked;
+    logic swapped;
+    logic dd_mode;
+    logic [EPOCH_W-1:0] epoch;
+    logic [GEN_W-1:0] gen;
+  } pf_ctx_live_t;
+
+  localparam pf_cfg_t CFG_RESET = '{
+      format: FMT_QPSK,
+      groups: '0,
+      pilot_period: '0,
+      llr_width4: 1'b0,
+      llr_scale: SCALE_W'(16),
+      upd_log2: UPD_LOG2_W'(4),
+      mu_cma: MU_W'(18),
+      mu_dd: MU_W'(18),
+      adapt_en: 1'b1,
+      cma_periods: CMA_PERIODS_W'(64),
+      cma_radius: RADIUS_W'(128),
+      sym_level: LEVEL_W'(128),
+      foe_alpha: ALPHA_W'(4),
+      foe_en: 1'b1,
+      delay: '0
+  };
+
+  // ARITHMETIC HELPERS
+  function automatic int unsigned update_delay(input logic [SHARE_W-1:0] groups);
+    return 4 * UPDATE_ROUNDS * int'(groups);
+  endfunction
+
+endpackage
