@@ -309,7 +309,7 @@ Negation saturates to 22 bits.
 
 Decision-directed error, for both outputs: with the blind phase search output
 ``s`` of that symbol, its decision ``d`` and the total phase ``theta`` applied
-to it (below), ``eps = d - s`` (13 bits) and ``e = rot(eps, idx(theta), 12)``.
+to it (below), ``eps = d - s`` (exact) and ``e = rot(eps, idx(theta), 12)``.
 
 Frequency offset
 ~~~~~~~~~~~~~~~~

@@ -147,6 +147,69 @@ package pf_pkg;
     logic signed [GRAD_W-1:0] re;
   } cgrad_t;
 
+  // BLOCK DATA
+  typedef csample_t [SAMPLES-1:0] pol_samples_t;
+  typedef pol_samples_t [POLS-1:0] in_block_t;  // TDATA layout
+  typedef csample_t [SAMPLES+TAIL-1:0] pol_ext_t;
+  typedef pol_ext_t [POLS-1:0] ext_block_t;  // tail then block
+  typedef csample_t [TAIL-1:0] pol_tail_t;
+  typedef pol_tail_t [POLS-1:0] tail_t;
+  typedef cplx_t [P-1:0] pol_syms_t;
+  typedef pol_syms_t [POLS-1:0] sym_block_t;
+
+  typedef struct packed {
+    logic signed [TAP_W-1:0] im;
+    logic signed [TAP_W-1:0] re;
+  } mtap_t;
+  typedef mtap_t [TAPS-1:0] filt_taps_t;
+  typedef filt_taps_t [POLS-1:0][POLS-1:0] taps_t;  // [output][input]
+  typedef ctap_t [TAPS-1:0] filt_store_t;
+  typedef filt_store_t [POLS-1:0][POLS-1:0] tap_store_t;  // [output][input]
+
+  typedef logic [PHASE_W-1:0] phase_t;
+  typedef phase_t [P-1:0] lane_phase_t;
+
+  localparam int unsigned DEC_W = LEVEL_W + 3;  // decisions reach 3L
+  typedef struct packed {
+    logic signed [DEC_W-1:0] im;
+    logic signed [DEC_W-1:0] re;
+  } cdec_t;
+
+  // Adapted lanes as seen after the phase search
+  typedef struct packed {
+    cplx_t [POLS-1:0][ADAPT_SYMS-1:0] sym;
+    cdec_t [POLS-1:0][ADAPT_SYMS-1:0] dec;
+    phase_t [POLS-1:0][ADAPT_SYMS-1:0] theta;
+  } pf_dd_feed_t;
+
+  // Tap update from the adaptation engine to the context store
+  typedef struct packed {
+    logic valid;
+    logic [CTX_W-1:0] ctx;
+    logic [GEN_W-1:0] gen;
+    logic [SEQ_W-1:0] target;
+    tap_store_t delta;
+  } pf_update_t;
+
+  // PIPELINE TIMING
+  // Cycle budget of each unit, from its input descriptor to its output.
+  // The issue cycle t0 is when pf_sched presents the descriptor.
+  localparam int unsigned LAT_INGRESS = 2;  // pop request to block data
+  localparam int unsigned LAT_STORE = 4;  // issue to FFE input
+  localparam int unsigned LAT_FFE = 6;
+  localparam int unsigned LAT_FOE = 20;
+  localparam int unsigned LAT_BPS = 14;
+  localparam int unsigned LAT_PILOT = 3;
+  localparam int unsigned LAT_DEMAP = 4;
+  localparam int unsigned AT_FFE = LAT_STORE;
+  localparam int unsigned AT_FOE = AT_FFE + LAT_FFE;
+  localparam int unsigned AT_BPS = AT_FOE + LAT_FOE;
+  localparam int unsigned AT_PILOT = AT_BPS + LAT_BPS;
+  localparam int unsigned AT_DEMAP = AT_PILOT + LAT_PILOT;
+  localparam int unsigned AT_EGRESS = AT_DEMAP + LAT_DEMAP;  // queue write cycle
+  localparam int unsigned EGRESS_OWN_DELAY = AT_EGRESS + 1;  // L
+  localparam int unsigned UPDATE_DEADLINE = 60;  // latest update write after t0
+
   // Active configuration of one context, snapshot carried by every block
   typedef struct packed {
     pf_format_e format;
@@ -183,16 +246,17 @@ package pf_pkg;
     pf_cfg_t shadow;
   } pf_ctx_req_t;
 
-  // Per-context event pulses for the status block
+  // Per-context events for the status block, counts where several can meet
   typedef struct packed {
-    logic ingress_drop;
+    logic [2:0] ingress_drop;
     logic underrun;
     logic egress_overflow;
     logic commit_reject;
     logic lock_acquired;
     logic lock_lost;
     logic slip;
-    logic reset_drop;
+    logic [1:0] reset_drop;
+    logic transfer;
   } pf_ctx_event_t;
 
   typedef struct packed {

@@ -1,0 +1,199 @@
+Pontefract-DSP microarchitecture
+================================
+
+The engine is one free-running pipeline behind a calendar scheduler. A block
+issued in cycle ``t0`` reaches its egress queue a fixed number of cycles later,
+and an empty slot travels as a bubble. Blocks wait only in the ingress FIFOs
+and the egress queues. Every stage works from the descriptor that travels
+with the block (``pf_desc_t`` in ``pf_pkg``), never from live registers.
+
+Units
+-----
+
+.. code-block:: text
+
+   s_axis -> pf_ingress -> pf_sched -> pf_ctx_store -> pf_ffe -> pf_foe -> pf_bps -> pf_pilot -> pf_demap -> pf_egress -> m_axis
+                                             ^             |         |         |
+                                             |             +---------+---------+--> pf_adapt
+                                             +-------------------------------------------+
+   APB <-> pf_regs (shadow and active configuration, commit, status, counters, interrupt)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Job
+     - Per-context state
+   * - ``pf_ingress``
+     - AXI4-Stream slave, one FIFO of four blocks per context in one RAM
+     - FIFO pointers, head sequence numbers
+   * - ``pf_sched``
+     - calendar, commits at the round boundary, issue, drain
+     - group ownership, epoch, generation, active configuration
+   * - ``pf_ctx_store``
+     - taps and pending updates, FFE tails
+     - taps (flops), pending updates (RAM), tails (flops)
+   * - ``pf_ffe``, ``pf_ffe_lane``
+     - 2x2 butterfly, one lane module per output symbol
+     - none
+   * - ``pf_adapt``
+     - CMA and decision-directed errors, gradient accumulation, updates
+     - accumulators, period count, mode
+   * - ``pf_foe``
+     - fourth-power frequency estimate, CORDIC, phase ramp
+     - average, phase accumulator, last symbol
+   * - ``pf_bps``
+     - blind phase search and unwrap per polarization
+     - last sub-block sums, unwrapped phase
+   * - ``pf_pilot``
+     - frame hunt, verify, lock, slip and swap correction, pilot mask
+     - lock state, hunt table, rotations
+   * - ``pf_demap``
+     - max-log LLRs, codes, pilot removal, packing
+     - none
+   * - ``pf_egress``
+     - per-context queues, owned egress cycles, AXI4-Stream master
+     - queue pointers
+   * - ``pf_regs``
+     - APB4 slave, registers, status, counters, interrupt
+     - shadow configuration, status
+
+Wrappers: ``pf_ram_1r1w`` (registered read, a read in the cycle of a write to
+the same address returns the old data) and ``pf_reset_sync``.
+
+Pipeline timing
+---------------
+
+The cycle budgets are the ``LAT_*`` constants of ``pf_pkg``. Each unit meets
+its budget exactly, padding with registers where it is faster.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Cycle after issue
+     - Carried
+   * - issue (``pf_sched`` output, ingress pop)
+     - 0
+     - descriptor
+   * - ingress block data
+     - ``LAT_INGRESS`` = 2
+     - ``in_block_t``, sequence number
+   * - FFE input (``AT_FFE``)
+     - 4
+     - descriptor, extended samples, taps
+   * - FOE input (``AT_FOE``)
+     - 10
+     - descriptor, FFE outputs
+   * - BPS input (``AT_BPS``)
+     - 30
+     - descriptor, FOE outputs, lane phases
+   * - pilot input (``AT_PILOT``)
+     - 44
+     - descriptor, BPS outputs, adaptation feed
+   * - demapper input (``AT_DEMAP``)
+     - 47
+     - descriptor, streams, pilot mask, lock
+   * - egress queue write (``AT_EGRESS``)
+     - 51
+     - descriptor, LLR fields, count, lock
+   * - tap update written (``UPDATE_DEADLINE``)
+     - at most 60
+     - ``pf_update_t``
+
+Block ``n + D`` of a context is issued at least ``32*R = 64`` cycles after
+block ``n``, even when the context owns every slot. An update written by cycle
+``t0 + 60`` is therefore in the pending store before its target is issued.
+
+Unit ports
+----------
+
+Every unit has ``clk_i`` and ``rst_ni`` (the synchronized reset). Arrays
+indexed by context are ``[CONTEXTS-1:0]``.
+
+``pf_ingress``:
+
+- ``s_axis_tvalid_i``, ``s_axis_tready_o``, ``s_axis_tdata_i`` (``in_block_t``),
+  ``s_axis_tdest_i``
+- ``accept_i[c]`` context ``c`` holds groups and is not draining
+- ``flush_i[c]`` drop the FIFO contents of ``c`` (pulse at a round start)
+- ``level_o[c]`` (3 bits) FIFO occupancy, registered, so a beat written in a
+  cycle is not counted before the next
+- ``head_seq_o[c]`` sequence number of the head block of ``c``
+- ``pop_i``, ``pop_ctx_i`` remove the head block (only when the level is not
+  zero), data follows
+- ``pop_data_o`` (``in_block_t``) the popped block, ``LAT_INGRESS`` cycles
+  after ``pop_i``
+- ``drop_count_o[c]`` (3 bits) beats dropped or flushed this cycle
+- ``bad_tdest_o`` pulse
+
+``pf_sched``:
+
+- ``req_i[c]`` (``pf_ctx_req_t``) pending commit and soft reset levels and the
+  shadow configuration from ``pf_regs``
+- ``commit_ack_o[c]``, ``reset_ack_o[c]`` pulses at the sample point, clearing
+  the pending levels in ``pf_regs``
+- ``level_i[c]``, ``head_seq_i[c]`` from ``pf_ingress``
+- ``accept_o[c]``, ``flush_o[c]``, ``pop_o``, ``pop_ctx_o`` to ``pf_ingress``
+- ``issue_o`` (``pf_desc_t``) the issued block, in the cycle of ``pop_o``
+- ``owner_valid_o``, ``owner_ctx_o`` owner of the current slot (held or
+  draining group), for egress ownership
+- ``queue_empty_i[c]`` from ``pf_egress``, for the drain
+- ``active_cfg_o[c]`` (``pf_cfg_t``), ``epoch_o[c]``, ``gen_o[c]``,
+  ``commit_pending_o[c]``, ``reset_pending_o[c]`` (sampled, not yet applied),
+  ``draining_o[c]``
+- ``slot_o``, ``round_o`` (24 bits), ``group_owner_o[g]`` (4 bits),
+  ``group_held_o``, ``group_draining_o``
+- ``underrun_o[c]``, ``commit_reject_o[c]`` pulses
+
+``pf_ctx_store``:
+
+- ``issue_i`` (``pf_desc_t``) at 0, ``block_i`` (``in_block_t``) at 2
+- ``update_i`` (``pf_update_t``) from ``pf_adapt``
+- ``desc_o``, ``ext_o`` (``ext_block_t``), ``taps_o`` (``taps_t``) at
+  ``AT_FFE``
+
+``pf_ffe``: ``desc_i``, ``ext_i``, ``taps_i`` at ``AT_FFE``; ``desc_o``,
+``y_o`` (``sym_block_t``) at ``AT_FOE``.
+
+``pf_foe``: ``desc_i``, ``y_i`` at ``AT_FOE``; ``desc_o``, ``z_o``
+(``sym_block_t``), ``phi_o`` (``lane_phase_t``) at ``AT_BPS``.
+
+``pf_bps``: ``desc_i``, ``z_i``, ``phi_i`` at ``AT_BPS``; ``desc_o``, ``s_o``
+(``sym_block_t``), ``feed_o`` (``pf_dd_feed_t``) at ``AT_PILOT``.
+
+``pf_adapt``:
+
+- ``ffe_desc_i``, ``ffe_ext_i`` at ``AT_FFE``
+- ``y_desc_i``, ``y_i`` at ``AT_FOE`` (the FFE outputs)
+- ``feed_desc_i``, ``feed_i`` at ``AT_PILOT``
+- ``update_o`` (``pf_update_t``) by ``t0 + UPDATE_DEADLINE``
+- ``dd_mode_o[c]``
+
+``pf_pilot``: ``desc_i``, ``s_i`` at ``AT_PILOT``; ``desc_o``, ``w_o``
+(``sym_block_t``, stream X in index 0), ``pilot_mask_o`` (``P`` bits),
+``lock_o`` at ``AT_DEMAP``; ``locked_o[c]``, ``swapped_o[c]``,
+``lock_acquired_o[c]``, ``lock_lost_o[c]``, ``slip_o[c]``.
+
+``pf_demap``: ``desc_i``, ``w_i``, ``pilot_mask_i``, ``lock_i`` at
+``AT_DEMAP``; ``desc_o``, ``llr_o`` (``OUT_DATA_W`` bits), ``count_o``,
+``lock_o`` at ``AT_EGRESS``.
+
+``pf_egress``:
+
+- ``desc_i``, ``llr_i``, ``count_i``, ``lock_i`` at ``AT_EGRESS``
+- ``owner_valid_i``, ``owner_ctx_i`` from ``pf_sched``, delayed inside by
+  ``EGRESS_OWN_DELAY``
+- ``gen_i[c]`` current generation, older blocks are dropped
+- the ``m_axis_*`` ports of the top
+- ``queue_empty_o[c]``, ``overflow_o[c]``, ``reset_drop_o[c]`` (2 bits),
+  ``transfer_o[c]``
+
+``pf_regs``:
+
+- the APB ports and ``irq_o`` of the top
+- ``req_o[c]``, ``commit_ack_i[c]``, ``reset_ack_i[c]``
+- ``active_cfg_i[c]``, ``live_i[c]`` (``pf_ctx_live_t``)
+- ``event_i[c]`` (``pf_ctx_event_t``), ``bad_tdest_i``
+- ``slot_i``, ``round_i``, ``group_owner_i``, ``group_held_i``,
+  ``group_draining_i``
