@@ -177,8 +177,8 @@ package pf_pkg;
 
   // Adapted lanes as seen after the phase search
   typedef struct packed {
-    cplx_t [POLS-1:0][ADAPT_SYMS-1:0] sym;
-    cdec_t [POLS-1:0][ADAPT_SYMS-1:0] dec;
+    cplx_t [POLS-1:0][ADAPT_SYMS-1:0]  sym;
+    cdec_t [POLS-1:0][ADAPT_SYMS-1:0]  dec;
     phase_t [POLS-1:0][ADAPT_SYMS-1:0] theta;
   } pf_dd_feed_t;
 
@@ -209,6 +209,7 @@ package pf_pkg;
   localparam int unsigned AT_EGRESS = AT_DEMAP + LAT_DEMAP;  // queue write cycle
   localparam int unsigned EGRESS_OWN_DELAY = AT_EGRESS + 1;  // L
   localparam int unsigned UPDATE_DEADLINE = 60;  // latest update write after t0
+  localparam int unsigned ROTATE_LAT = 3;  // pf_rotate
 
   // Active configuration of one context, snapshot carried by every block
   typedef struct packed {
