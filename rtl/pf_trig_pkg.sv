@@ -279,7 +279,7 @@ package pf_trig_pkg;
     phasor_t result;
     turn = index[LUT_W-1:LUT_W-2];
     rest = index[LUT_W-3:0];
-    near = TRIG_W'(QUARTER_SINE[rest]);
+    near = TRIG_W'(QUARTER_SINE[(LUT_W-1)'(rest)]);
     far  = TRIG_W'(QUARTER_SINE[QUARTER-int'(rest)]);
     unique case (turn)
       2'd0: begin
