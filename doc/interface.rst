@@ -24,7 +24,7 @@ Parameters
      - Meaning
    * - ``P``
      - 32
-     - 8, 16, 24, 32
+     - 8, 16, 32
      - symbols per polarization per block
    * - ``CONTEXTS``
      - 8
@@ -418,10 +418,11 @@ frame adds one to the bad-frame count and the fourth consecutive bad frame
 enters HUNT from the next lane on (lock-lost event). A good frame clears the
 count and, for each stream whose ``a0`` differs from its rotation, checks the
 slip candidate. If the candidate equals ``a0`` it becomes the rotation from the
-next lane on (slip event) and the candidate is cleared. Otherwise ``a0``
-becomes the candidate. A good frame whose ``a0`` equals the rotation clears
-that stream's candidate. A bad frame leaves the candidates alone. A pilot
-pair may straddle two blocks.
+next lane on and the candidate is cleared. Otherwise ``a0`` becomes the
+candidate. A good frame whose ``a0`` equals the rotation clears that
+stream's candidate. A bad frame leaves the candidates alone. A frame that
+corrects one or both streams raises one slip event. A pilot pair may
+straddle two blocks.
 
 Entering HUNT clears the swap flag, rotations, candidates and bad-frame
 count.
