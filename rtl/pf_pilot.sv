@@ -1,0 +1,425 @@
+// Pilot frame hunt and lock with slip and polarization-swap correction.
+module pf_pilot
+  import pf_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input pf_desc_t   desc_i,
+    input sym_block_t s_i,
+
+    output pf_desc_t desc_o,
+    output sym_block_t w_o,
+    output logic [P-1:0] pilot_mask_o,
+    output logic lock_o,
+
+    output logic [CONTEXTS-1:0] locked_o,
+    output logic [CONTEXTS-1:0] swapped_o,
+    output logic [CONTEXTS-1:0] lock_acquired_o,
+    output logic [CONTEXTS-1:0] lock_lost_o,
+    output logic [CONTEXTS-1:0] slip_o
+);
+
+  `include "pf_assert.svh"
+
+  localparam int unsigned HISTORY = PERIOD_MAX;  // hunt table entries, by symbol time
+  localparam int unsigned TIME_W = $clog2(HISTORY);
+  localparam int unsigned HUNT_W = PERIOD_W;
+  localparam int unsigned LANE_W = $clog2(P);
+  localparam int unsigned ROWS = HISTORY / P;
+  localparam int unsigned ROW_W = TIME_W - LANE_W;
+  localparam int unsigned BAD_W = $clog2(LOSS_FRAMES);
+
+  `PF_STATIC_ASSERT(PeriodAboveBlock, PERIOD_MIN > P, "a block must hold at most one pilot pair")
+
+  typedef logic [1:0] quad_t;
+
+  typedef struct packed {
+    logic [SCORE_W-1:0] score;
+    quad_t quad_y;
+    quad_t quad_x;
+  } hunt_entry_t;
+
+  typedef struct packed {
+    pf_lock_e state;
+    logic [PERIOD_W-1:0] count;  // frame position of lane 0
+    logic [TIME_W-1:0] time_base;  // symbol time of lane 0
+    logic [HUNT_W-1:0] hunted;  // lanes processed since HUNT was entered
+    logic [PERIOD_W-1:0] pilot_pos;
+    logic swap;
+    quad_t [POLS-1:0] rotation;
+    logic [POLS-1:0] cand_valid;
+    quad_t [POLS-1:0] cand;
+    logic [BAD_W-1:0] bad;
+    logic first_valid;  // first pilot seen, pair completes in a later block
+    quad_t [POLS-1:0] first_quad;
+  } lock_state_t;
+
+  localparam lock_state_t LOCK_INIT = '{state: LOCK_HUNT, default: '0};
+
+  function automatic quad_t quadrant(input cplx_t value);
+    unique case ({
+      value.re[SYM_W-1], value.im[SYM_W-1]
+    })
+      2'b00:   return 2'd0;
+      2'b10:   return 2'd1;
+      2'b11:   return 2'd2;
+      default: return 2'd3;
+    endcase
+  endfunction
+
+  // STAGE 1: QUADRANTS
+  pf_desc_t desc_1_q;
+  sym_block_t sym_1_q;
+  quad_t [P-1:0][POLS-1:0] quad_1_q;
+
+  always_ff @(posedge clk_i) begin
+    sym_1_q <= s_i;
+    for (int lane = 0; lane < P; lane++) begin
+      for (int pol = 0; pol < POLS; pol++) begin
+        quad_1_q[lane][pol] <= quadrant(s_i[pol][lane]);
+      end
+    end
+  end
+
+  // STAGE 2: LOCK LOOP
+  // Every per-context state, the hunt table included, is read and written in
+  // this stage, so blocks of one context may follow back to back.
+  lock_state_t [CONTEXTS-1:0] state_q;
+  hunt_entry_t [CONTEXTS-1:0][ROWS-1:0][P-1:0] table_q;
+
+  lock_state_t current;
+  lock_state_t next;
+  logic [TIME_W-1:0] read_start;
+  logic [ROW_W-1:0] read_row;
+  logic [LANE_W-1:0] read_offset;
+  hunt_entry_t [2*P-1:0] window;
+  hunt_entry_t [P-1:0] seen;
+  hunt_entry_t [P-1:0] written;
+  logic [PERIOD_W-1:0] period;
+  logic pilots_on;
+  logic [P-1:0][PERIOD_W-1:0] position;
+  logic [P-1:0] at_first;
+  logic [P-1:0] at_second;
+  logic [P-1:0] reached;
+  logic [P-1:0] after_change;
+  logic change;
+  logic found;
+  logic [LANE_W-1:0] found_lane;
+  logic have_first;
+  logic have_second;
+  logic [LANE_W-1:0] second_lane;
+  quad_t [POLS-1:0] first_quad;
+  quad_t [POLS-1:0] second_quad;
+  quad_t [POLS-1:0] stream_first;
+  quad_t [POLS-1:0] stream_second;
+  logic [PERIOD_W-1:0] pilot_next;
+  logic good;
+  logic new_swap;
+  quad_t [POLS-1:0] new_rotation;
+  logic acquired;
+  logic lost;
+  logic slipped;
+
+  always_comb begin
+    current = desc_1_q.restart ? LOCK_INIT : state_q[desc_1_q.ctx];
+    period = desc_1_q.cfg.pilot_period;
+    read_start = current.time_base - TIME_W'(period);
+    read_row = read_start[TIME_W-1:LANE_W];
+    read_offset = read_start[LANE_W-1:0];
+    window = {table_q[desc_1_q.ctx][read_row+1'b1], table_q[desc_1_q.ctx][read_row]};
+    pilots_on = (period != '0);
+    pilot_next = (current.pilot_pos + 1'b1 == period) ? '0 : current.pilot_pos + 1'b1;
+
+    // Lane positions and pilot lanes
+    for (int lane = 0; lane < P; lane++) begin
+      logic [PERIOD_W:0] sum;
+      sum = {1'b0, current.count} + (PERIOD_W + 1)'(lane);
+      position[lane] = (sum >= {1'b0, period}) ? PERIOD_W'(sum - {1'b0, period}) : PERIOD_W'(sum);
+      at_first[lane] = pilots_on && (position[lane] == current.pilot_pos);
+      at_second[lane] = pilots_on && (position[lane] == pilot_next);
+    end
+
+    // Hunt table, entries from one period ago by symbol time. A lane not
+    // processed in HUNT is written as a first visit, because a hunt entered
+    // later in the same block must not see an old score.
+    seen = window[read_offset+:P];
+    for (int lane = 0; lane < P; lane++) begin
+      logic fresh;
+      logic hit;
+      fresh = (current.state != LOCK_HUNT)
+          || (((HUNT_W + 1)'(current.hunted) + (HUNT_W + 1)'(lane)) < (HUNT_W + 1)'(period));
+      hit = !fresh && (seen[lane].quad_x == quad_1_q[lane][0])
+          && (seen[lane].quad_y == quad_1_q[lane][1]);
+      written[lane].quad_x = quad_1_q[lane][0];
+      written[lane].quad_y = quad_1_q[lane][1];
+      if (fresh || !hit) begin
+        written[lane].score = '0;
+      end else if (seen[lane].score == '1) begin
+        written[lane].score = seen[lane].score;
+      end else begin
+        written[lane].score = seen[lane].score + 1'b1;
+      end
+      reached[lane] = pilots_on && (current.state == LOCK_HUNT)
+          && (written[lane].score == SCORE_W'(LOCK_HITS));
+    end
+
+    // First lane whose score reaches the lock threshold
+    found = 1'b0;
+    found_lane = '0;
+    for (int lane = P - 1; lane >= 0; lane--) begin
+      if (reached[lane]) begin
+        found = 1'b1;
+        found_lane = LANE_W'(lane);
+      end
+    end
+
+    // Pilot pair quadrants
+    have_first  = current.first_valid;
+    first_quad  = current.first_quad;
+    have_second = 1'b0;
+    second_lane = '0;
+    second_quad = '0;
+    for (int lane = 0; lane < P; lane++) begin
+      if (at_first[lane]) begin
+        have_first = 1'b1;
+        first_quad = quad_1_q[lane];
+      end
+    end
+    for (int lane = 0; lane < P; lane++) begin
+      if (at_second[lane]) begin
+        have_second = 1'b1;
+        second_lane = LANE_W'(lane);
+        second_quad = quad_1_q[lane];
+      end
+    end
+    stream_first = current.swap ? {first_quad[0], first_quad[1]} : first_quad;
+    stream_second = current.swap ? {second_quad[0], second_quad[1]} : second_quad;
+
+    // State update
+    next = current;
+    change = 1'b0;
+    acquired = 1'b0;
+    lost = 1'b0;
+    slipped = 1'b0;
+    good = 1'b0;
+    new_swap = 1'b0;
+    new_rotation = '0;
+
+    unique case (current.state)
+      LOCK_HUNT: begin
+        if (found) begin
+          next.state = LOCK_VERIFY;
+          next.pilot_pos = position[found_lane];
+          next.first_valid = 1'b0;
+        end
+      end
+
+      LOCK_VERIFY: begin
+        next.first_valid = 1'b0;
+        if (have_second && have_first) begin
+          change = 1'b1;
+          if ((second_quad[0] - first_quad[0]) == 2'd0 && (second_quad[1] - first_quad[1]) == 2'd2)
+          begin
+            acquired = 1'b1;
+            next.state = LOCK_LOCKED;
+            next.swap = 1'b0;
+            next.rotation = first_quad;
+          end else if ((second_quad[0] - first_quad[0]) == 2'd2 &&
+                       (second_quad[1] - first_quad[1]) == 2'd0) begin
+            acquired = 1'b1;
+            next.state = LOCK_LOCKED;
+            next.swap = 1'b1;
+            next.rotation = {first_quad[0], first_quad[1]};
+          end else begin
+            next.state = LOCK_HUNT;
+          end
+        end else if (have_first) begin
+          next.first_valid = 1'b1;
+          next.first_quad  = first_quad;
+        end
+      end
+
+      LOCK_LOCKED: begin
+        next.first_valid = 1'b0;
+        if (have_second && have_first) begin
+          good = ((stream_second[0] - stream_first[0]) == 2'd0)
+              && ((stream_second[1] - stream_first[1]) == 2'd2);
+          if (!good) begin
+            if (current.bad == BAD_W'(LOSS_FRAMES - 1)) begin
+              change = 1'b1;
+              lost = 1'b1;
+              next.state = LOCK_HUNT;
+            end else begin
+              next.bad = current.bad + 1'b1;
+            end
+          end else begin
+            next.bad = '0;
+            for (int stream = 0; stream < POLS; stream++) begin
+              if (stream_first[stream] == current.rotation[stream]) begin
+                next.cand_valid[stream] = 1'b0;
+              end else if (current.cand_valid[stream] &&
+                           current.cand[stream] == stream_first[stream]) begin
+                next.rotation[stream] = stream_first[stream];
+                next.cand_valid[stream] = 1'b0;
+                slipped = 1'b1;
+              end else begin
+                next.cand_valid[stream] = 1'b1;
+                next.cand[stream] = stream_first[stream];
+              end
+            end
+            change = slipped;
+          end
+        end else if (have_first) begin
+          next.first_valid = 1'b1;
+          next.first_quad  = first_quad;
+        end
+      end
+
+      default: begin
+        next.state = LOCK_HUNT;
+      end
+    endcase
+
+    // Entering HUNT clears the correction and restarts the hunt count
+    if (next.state == LOCK_HUNT && current.state != LOCK_HUNT) begin
+      next.swap = 1'b0;
+      next.rotation = '0;
+      next.cand_valid = '0;
+      next.cand = '0;
+      next.bad = '0;
+      next.first_valid = 1'b0;
+      next.hunted = HUNT_W'(P - 1 - int'(second_lane));
+    end else if (next.state == LOCK_HUNT) begin
+      next.hunted = ((HUNT_W + 1)'(current.hunted) + (HUNT_W + 1)'(P) >= (HUNT_W + 1)'(period)) ?
+          period : current.hunted + HUNT_W'(P);
+    end
+
+    new_swap = next.swap;
+    new_rotation = next.rotation;
+
+    for (int lane = 0; lane < P; lane++) begin
+      after_change[lane] = change && (LANE_W'(lane) > second_lane);
+    end
+
+    next.count = ({1'b0, current.count} + (PERIOD_W + 1)'(P) >= {1'b0, period}) ?
+        PERIOD_W'({1'b0, current.count} + (PERIOD_W + 1)'(P) - {1'b0, period}) :
+        current.count + PERIOD_W'(P);
+    next.time_base = current.time_base + TIME_W'(P);
+
+    if (!pilots_on) begin
+      next = LOCK_INIT;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= '0;
+    end else if (desc_1_q.valid) begin
+      state_q[desc_1_q.ctx] <= next;
+    end
+  end
+
+  // The table needs no reset: an entry is only used once the hunt has
+  // written it in the current hunt.
+  always_ff @(posedge clk_i) begin
+    if (desc_1_q.valid && pilots_on) begin
+      table_q[desc_1_q.ctx][current.time_base[TIME_W-1:LANE_W]] <= written;
+    end
+  end
+
+  // Per-lane correction and pilot mask
+  pf_desc_t desc_2_q;
+  sym_block_t sym_2_q;
+  logic [P-1:0] lane_swap_2_q;
+  quad_t [P-1:0][POLS-1:0] lane_rotation_2_q;
+  logic [P-1:0] mask_2_q;
+  logic lock_2_q;
+
+  always_ff @(posedge clk_i) begin
+    sym_2_q <= sym_1_q;
+    for (int lane = 0; lane < P; lane++) begin
+      lane_swap_2_q[lane] <= after_change[lane] ? new_swap : current.swap;
+      lane_rotation_2_q[lane] <= after_change[lane] ? new_rotation : current.rotation;
+      mask_2_q[lane] <= (current.state == LOCK_LOCKED) && (at_first[lane] || at_second[lane]);
+    end
+    lock_2_q <= (next.state == LOCK_LOCKED);
+  end
+
+  // STAGE 3: APPLY
+  function automatic sym_t negate(input sym_t value);
+    return (value == {1'b1, {(SYM_W - 1) {1'b0}}}) ? {1'b0, {(SYM_W - 1) {1'b1}}} : -value;
+  endfunction
+
+  function automatic cplx_t unrotate(input cplx_t value, input quad_t rotation);
+    cplx_t result;
+    unique case (rotation)
+      2'd0: result = value;
+      2'd1: begin
+        result.re = value.im;
+        result.im = negate(value.re);
+      end
+      2'd2: begin
+        result.re = negate(value.re);
+        result.im = negate(value.im);
+      end
+      default: begin
+        result.re = negate(value.im);
+        result.im = value.re;
+      end
+    endcase
+    return result;
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < P; lane++) begin
+      for (int stream = 0; stream < POLS; stream++) begin
+        w_o[stream][lane] <= unrotate(
+            sym_2_q[lane_swap_2_q[lane]?POLS-1-stream : stream][lane],
+            lane_rotation_2_q[lane][stream]
+        );
+      end
+    end
+    pilot_mask_o <= mask_2_q;
+    lock_o <= lock_2_q;
+  end
+
+  // DESCRIPTORS AND EVENTS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_1_q <= '0;
+      desc_2_q <= '0;
+      desc_o <= '0;
+      lock_acquired_o <= '0;
+      lock_lost_o <= '0;
+      slip_o <= '0;
+    end else begin
+      desc_1_q <= desc_i;
+      desc_2_q <= desc_1_q;
+      desc_o <= desc_2_q;
+      lock_acquired_o <= '0;
+      lock_lost_o <= '0;
+      slip_o <= '0;
+      if (desc_1_q.valid) begin
+        lock_acquired_o[desc_1_q.ctx] <= acquired;
+        lock_lost_o[desc_1_q.ctx] <= lost;
+        slip_o[desc_1_q.ctx] <= slipped;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+      locked_o[ctx]  = (state_q[ctx].state == LOCK_LOCKED);
+      swapped_o[ctx] = state_q[ctx].swap;
+    end
+  end
+
+  // ASSERTIONS
+  `PF_ASSERT(OnePilotPair, desc_1_q.valid |-> ($countones(at_first) <= 1 && $countones(at_second)
+                           <= 1))
+  `PF_ASSERT(HuntOnlyWithPilots, (desc_1_q.valid && !pilots_on) |-> (next.state == LOCK_HUNT))
+  `PF_ASSERT_NEVER(LockedWithoutPeriod, desc_1_q.valid && !pilots_on && lock_2_q)
+  `PF_ASSERT_KNOWN(StateKnown, state_q)
+
+endmodule
