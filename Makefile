@@ -1,0 +1,173 @@
+SHELL := bash
+.SHELLFLAGS := -o pipefail -c
+.DEFAULT_GOAL := all
+
+TOP       ?= pf_engine
+BUILDS    ?= default min max
+BUILD_DIR ?= build
+SEED      ?= 1
+COVERAGE  ?= 0
+
+VERILATOR ?= verilator
+SLANG     ?= slang
+PYTHON    ?= python3
+
+# Pass line that every test must print; a test that exits 0 without it fails.
+PF_PASS_REGEX    ?= ^PASS
+PF_TEST_TIMEOUT  ?= 900
+PF_VERILATOR_JOBS ?= 2
+
+PF_LINT_VLT  := rtl/pf_lint.vlt
+PF_MACROS_F  := rtl/pf_asap7_macros.f
+PF_BUILD_F    = rtl/pf_build_$(1).f
+
+.PHONY: all lint test elab clean coverage FORCE
+FORCE:
+
+all: lint test elab
+
+# LINT
+# lint-<build> for every shipped build, and lint-macros for the default build
+# with its large RAMs mapped to the ASAP7 macro models.
+PF_LINT_TARGETS := $(addprefix lint-,$(BUILDS))
+.PHONY: $(PF_LINT_TARGETS) lint-macros
+
+lint: $(PF_LINT_TARGETS) lint-macros
+
+$(PF_LINT_TARGETS): lint-%:
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(PF_LINT_VLT) -f $(call PF_BUILD_F,$*)
+	$(SLANG) --quiet -Werror --top $(TOP) -f $(call PF_BUILD_F,$*)
+
+lint-macros:
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(PF_LINT_VLT) \
+	  +define+PF_ASAP7_MACROS -f $(PF_MACROS_F) -f $(call PF_BUILD_F,default)
+	$(SLANG) --quiet -Werror --top $(TOP) \
+	  +define+PF_ASAP7_MACROS -f $(PF_MACROS_F) -f $(call PF_BUILD_F,default)
+
+# TESTS
+# A test is declared in dv/tests.mk with
+#
+#   $(eval $(call pf_verilator_test,NAME,TOP,FILE_LISTS,SOURCES,PLUSARGS[,VERILATOR_FLAGS[,PREREQUISITES]]))
+#
+#   NAME             target name, built in build/NAME/
+#   TOP              top module of the testbench
+#   FILE_LISTS       .f files, each passed with -f (a build list and the
+#                    testbench's own list)
+#   SOURCES          further sources: .sv files, C or C++ for DPI-C
+#   PLUSARGS         run-time plusargs, such as +vectors=build/NAME/in.txt
+#   VERILATOR_FLAGS  extra compile flags, such as -GDEPTH=8
+#   PREREQUISITES    files made before the run (vectors written by a
+#                    generator, with their own rules in dv/tests.mk)
+#
+# Add NAME to TESTS, to KNOWN_FAIL as well if it is a known failure (it runs
+# but does not fail the target), and to SIM_TESTS to run it on the simulator
+# too. A unit bench may keep these lines in its own tests.mk one or two
+# folders below dv/ (dv/unit/NAME/tests.mk), adding to the lists with +=.
+# DPI-C sources are compiled as C++ here, so C files declare their functions
+# inside extern "C" under __cplusplus.
+#
+# The simulation runs from the repository root with the seed $(SEED)
+# (+verilator+seed and +seed=N), random initial state and assertions on.
+# It passes if it exits 0 within PF_TEST_TIMEOUT seconds and prints a line
+# that matches PF_PASS_REGEX. Logs are in build/NAME/run.log.
+PF_VERILATOR_FLAGS := --binary --timing --assert -Wno-lint -Wno-style -O3 \
+  --x-assign unique --x-initial unique --MMD -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1" \
+  --build-jobs $(PF_VERILATOR_JOBS)
+PF_RUN_FLAGS = +verilator+seed+$(SEED) +verilator+rand+reset+2 +seed=$(SEED)
+ifeq ($(COVERAGE),1)
+PF_VERILATOR_FLAGS += --coverage-line
+endif
+
+define pf_verilator_test
+PF_TESTS_DEFINED += $(1)
+PF_TEST_TOP_$(1)    := $(2)
+PF_TEST_LISTS_$(1)  := $(3)
+PF_TEST_SOURCES_$(1) := $(4)
+PF_TEST_ARGS_$(1)   := $(5)
+PF_TEST_FLAGS_$(1)  := $(6)
+PF_TEST_PREREQ_$(1) := $(7)
+PF_TEST_VFLAGS_$(1) = $$(PF_VERILATOR_FLAGS) $(6) --top-module $(2) \
+  -Mdir $(BUILD_DIR)/$(1)/obj $(addprefix -f ,$(3)) $(4)
+
+.PHONY: $(1)
+
+-include $(BUILD_DIR)/$(1)/deps.mk
+
+$(BUILD_DIR)/$(1)/flags: FORCE
+	@mkdir -p $$(@D)
+	@echo '$$(PF_TEST_VFLAGS_$(1))' | cmp -s - $$@ || echo '$$(PF_TEST_VFLAGS_$(1))' > $$@
+
+$(BUILD_DIR)/$(1)/obj/V$(2)__verFiles.dat: $(BUILD_DIR)/$(1)/flags $(3) $(4)
+	@echo "[build] $(1)"
+	@$(VERILATOR) $$(PF_TEST_VFLAGS_$(1)) > $(BUILD_DIR)/$(1)/build.log 2>&1 \
+	  || { rm -f $$@; tail -n 40 $(BUILD_DIR)/$(1)/build.log; echo "[build] $(1) FAILED"; exit 1; }
+	@deps="$$$$(sed -e 's/^[^:]*://' $(BUILD_DIR)/$(1)/obj/V$(2)__ver.d | tr '\\\n' '  ')"; \
+	  { echo "$$@: $$$$deps"; echo "$$$$deps:"; } > $(BUILD_DIR)/$(1)/deps.mk
+	@touch $$@
+
+$(1): $(BUILD_DIR)/$(1)/obj/V$(2)__verFiles.dat $(7)
+	@rm -f $(BUILD_DIR)/$(1)/result
+	@echo "[run] $(1) seed $(SEED)"
+	@status=0; timeout $(PF_TEST_TIMEOUT) $(BUILD_DIR)/$(1)/obj/V$(2) $$(PF_RUN_FLAGS) \
+	  +verilator+coverage+file+$(BUILD_DIR)/$(1)/coverage.dat $(5) \
+	  > $(BUILD_DIR)/$(1)/run.log 2>&1 || status=$$$$?; \
+	if [ $$$$status -eq 0 ] && grep -qE '$$(PF_PASS_REGEX)' $(BUILD_DIR)/$(1)/run.log; then \
+	  echo PASS > $(BUILD_DIR)/$(1)/result; echo "[pass] $(1)"; \
+	else \
+	  echo FAIL > $(BUILD_DIR)/$(1)/result; tail -n 40 $(BUILD_DIR)/$(1)/run.log; \
+	  echo "[fail] $(1) (exit $$$$status, log $(BUILD_DIR)/$(1)/run.log)"; exit 1; \
+	fi
+endef
+
+TESTS      :=
+KNOWN_FAIL :=
+SIM_TESTS  :=
+include dv/tests.mk
+-include $(sort $(wildcard dv/*/tests.mk dv/*/*/tests.mk))
+
+# Every entry is NAME (Verilator) or sim:NAME (the simulator, run by the
+# sim-NAME targets of tools/tools.mk). KNOWN_FAIL takes either form.
+PF_ALL_TESTS  := $(TESTS) $(addprefix sim:,$(SIM_TESTS))
+PF_REQUIRED   := $(filter-out $(KNOWN_FAIL),$(PF_ALL_TESTS))
+PF_KNOWN      := $(filter $(KNOWN_FAIL),$(PF_ALL_TESTS))
+PF_TEST_GOALS := $(patsubst sim:%,sim-%,$(PF_ALL_TESTS))
+PF_RESULT      = $(BUILD_DIR)/$(if $(filter sim:%,$(1)),$(patsubst sim:%,%,$(1))/sim,$(1))/result
+
+test:
+	@rm -f $(foreach t,$(PF_ALL_TESTS),$(call PF_RESULT,$(t)))
+	$(if $(strip $(PF_TEST_GOALS)),@$(MAKE) --no-print-directory -k $(PF_TEST_GOALS) || true)
+	@passed=0; failed=0; failures=; known=; \
+	for t in $(PF_REQUIRED); do \
+	  case "$$t" in sim:*) r=$(BUILD_DIR)/$${t#sim:}/sim/result ;; *) r=$(BUILD_DIR)/$$t/result ;; esac; \
+	  if [ "$$(cat $$r 2>/dev/null)" = PASS ]; then passed=$$((passed+1)); \
+	  else failed=$$((failed+1)); failures="$$failures $$t"; fi; \
+	done; \
+	for t in $(PF_KNOWN); do \
+	  case "$$t" in sim:*) r=$(BUILD_DIR)/$${t#sim:}/sim/result ;; *) r=$(BUILD_DIR)/$$t/result ;; esac; \
+	  if [ "$$(cat $$r 2>/dev/null)" = PASS ]; then known="$$known $$t(passed)"; \
+	  else known="$$known $$t"; fi; \
+	done; \
+	mkdir -p $(BUILD_DIR); \
+	{ [ -z "$$failures" ] || echo "failed:$$failures"; \
+	  [ -z "$$known" ] || echo "known failures:$$known"; \
+	  echo "$$passed passed, $$failed failed"; } | tee $(BUILD_DIR)/test-summary.txt; \
+	[ $$failed -eq 0 ]
+
+coverage:
+	@$(MAKE) --no-print-directory test COVERAGE=1
+	@mkdir -p $(BUILD_DIR)/coverage
+	verilator_coverage --write-info $(BUILD_DIR)/coverage/coverage.info $(BUILD_DIR)/*/coverage.dat
+	verilator_coverage --annotate $(BUILD_DIR)/coverage/annotated $(BUILD_DIR)/*/coverage.dat
+
+# ELABORATION
+# elab-<build>, synthesis lint of each shipped build, and the simulator and
+# synthesis targets (test-sim, sim-NAME, synth) are defined in tools/tools.mk.
+PF_ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
+.PHONY: $(PF_ELAB_TARGETS)
+
+elab: $(PF_ELAB_TARGETS)
+
+include tools/tools.mk
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,136 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written, by reviewers who had no
+part in it and who worked concrete cases through it. A second reading of the
+plan and the requirements found five more cases. Each finding below gives the
+failing case, its severity, what was changed and the test or run that now
+covers it. "Not yet covered" means no test in ``make test`` exercises the case
+yet, and the known-issues list in the README carries it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Taps written by block n+D in cycle t while block n+D+2 of the same
+       context already read them, and an A/B alternation in which A's
+       accumulator read sees only B's write. Old taps or lost gradients.
+     - high
+     - Every per-context recurrence closes in one stage. Taps, tails, loop
+       states, accumulators and the hunt table are flops read and written in
+       that stage. The pending updates sit in a RAM read ahead of use, and an
+       update is never due within four cycles of its write.
+     - ``ctx_store`` unit bench (every read-to-write distance, A/B and
+       A-gap-B-A, one context back to back); top-level ``share_32``
+   * - R2
+     - A 4-slot context beside a 28-slot one. The small context's toggling
+       ready takes half the round-robin grants and the large one drops blocks
+       with its own ready always high.
+     - high
+     - Egress cycles are owned by the context that owned the issue slot
+       ``L`` cycles earlier. Only unused cycles go round-robin. Ready is a
+       level that never depends on TVALID.
+     - not yet covered
+   * - R3
+     - A calendar rebuild on one context's commit moves other contexts'
+       slots and their FIFOs overflow.
+     - high
+     - Eight groups of four evenly spaced slots. A commit only releases its
+       own groups and takes free ones. The arrival contract is specified.
+     - not yet covered
+   * - R4
+     - A format change at a round boundary while older blocks are in flight.
+       Those blocks see fresh state and updates from them land on fresh
+       taps.
+     - high
+     - A generation and restart flag in the descriptor. Each stage replaces
+       its state for the restart block only, pending updates carry their
+       generation and older ones are discarded, and a soft reset drops older
+       blocks at egress.
+     - ``ctx_store`` unit bench (restart in flight); top-level
+       ``restart_commit`` and ``soft_reset_mid_traffic``
+   * - R5
+     - One update delay for every share leaves a 4-slot context with no
+       phase margin at 100 kHz polarization tracking.
+     - high
+     - ``D = 8*groups`` blocks, so every share sees 64 cycles of delay, and
+       ``U`` at least ``D/PENDING``.
+     - ``share_4``, ``share_16``, ``share_32`` (bit-exact loop timing); the
+       100 kHz tracking run is not yet covered
+   * - R6
+     - CMA leaves an arbitrary phase between the outputs, and one common
+       phase search leaves 16-QAM decisions 22.5 degrees off.
+     - high
+     - Phase search, unwrap, slip correction and the decision-directed error
+       are per polarization.
+     - not yet covered (16-QAM is not built)
+   * - R7
+     - A one-position pilot hunt takes more than 2^16 symbols below 1%
+       pilot overhead.
+     - high
+     - Parallel hunt over every frame position, one table entry per
+       position.
+     - ``pilot_40`` and ``pilot_256`` (lock time printed)
+   * - R8
+     - An LLR code with a zero level misses the 10% BER bound at 4 and 5
+       bits.
+     - medium
+     - Codes without a zero level, so the sign is always the hard decision.
+     - ``llr_4bit``, ``llr_5bit`` (bit-exact); the BER bound is not yet
+       measured
+   * - R9
+     - The cell estimate was far too low, and the FFE alone passes 40,000
+       cells at every tested size.
+     - medium
+     - Size restated as 2 to 3 million cells. The FFE is built from lane
+       modules, so layout can take one lane.
+     - not yet run (synthesis and layout)
+   * - S1
+     - The channel turns the polarization by 90 degrees (``rx_x = tx_y``,
+       ``rx_y = -tx_x``). CMA leaves the taps alone and the X fields carry
+       Y's bits with no error raised.
+     - high
+     - The two polarizations send different pilot pairs (``C, C`` and
+       ``C, -C``). Frame verification finds which output carries which
+       stream, and the streams are exchanged before slip correction and
+       demapping.
+     - not yet covered
+   * - S2
+     - DP-BPSK on an elliptical polarization state
+       (``x = (a + jb)/sqrt(2)``, ``y = (ja + b)/sqrt(2)``) has constant
+       modulus on both outputs, so CMA never separates the streams.
+     - high
+     - The orthogonality constraint stays on in decision-directed mode for
+       DP-BPSK. DP-BPSK is not built yet, so the rule is in the
+       specification and the case is in the test plan.
+     - not yet covered (DP-BPSK is not built)
+   * - S3
+     - A context commits to zero groups while its sink is stalled. It then
+       owns no egress cycle and its queued blocks never leave.
+     - high
+     - A context going to zero groups drains. Its groups, and the egress
+       cycles they own, stay reserved until its pipeline and queue are
+       empty. A soft reset discards the blocks.
+     - not yet covered
+   * - S4
+     - A restart leaves the previous generation's hunt scores in the table,
+       and an old score can win the new hunt.
+     - high
+     - The hunt counts the lanes processed since it began. A position not
+       yet visited in the current hunt is treated as new, for restarts and
+       for lock loss alike.
+     - not yet covered
+   * - S5
+     - With two interleaved score banks, a period that is not a multiple of
+       the row length makes one block touch two rows of the same bank.
+     - medium
+     - The hunt table is indexed by symbol time modulo 256. A block writes
+       one aligned row and reads two adjacent rows, so no period from 40 to
+       256 makes two accesses meet in one row.
+     - ``pilot_40``, ``pilot_256``; period 90 is not yet covered

@@ -1,0 +1,23 @@
+rtl/pf_pkg.sv
+rtl/pf_trig_pkg.sv
+rtl/pf_ram_1r1w.sv
+rtl/pf_reset_sync.sv
+rtl/pf_rotate.sv
+rtl/pf_regs.sv
+rtl/pf_ingress.sv
+rtl/pf_sched.sv
+rtl/pf_ctx_store.sv
+rtl/pf_ffe_lane.sv
+rtl/pf_ffe.sv
+rtl/pf_adapt_cma.sv
+rtl/pf_adapt.sv
+rtl/pf_cordic.sv
+rtl/pf_foe.sv
+rtl/pf_bps_decide.sv
+rtl/pf_bps_dist.sv
+rtl/pf_bps_argmin.sv
+rtl/pf_bps.sv
+rtl/pf_pilot.sv
+rtl/pf_demap.sv
+rtl/pf_egress.sv
+rtl/pf_engine.sv

@@ -1,0 +1,27 @@
+# Times in ps, as in the ASAP7 libraries.
+set clock_period 2353
+set input_max [expr {0.40 * $clock_period}]
+set input_min [expr {0.05 * $clock_period}]
+set output_max [expr {0.40 * $clock_period}]
+set output_min [expr {0.05 * $clock_period}]
+
+# CLOCK
+create_clock -name clk_i -period $clock_period [get_ports clk_i]
+
+# PORTS
+set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
+set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports rst_ni]]
+set_input_delay -clock clk_i -max $input_max $data_inputs
+set_input_delay -clock clk_i -min $input_min $data_inputs
+set_output_delay -clock clk_i -max $output_max [all_outputs]
+set_output_delay -clock clk_i -min $output_min [all_outputs]
+
+# RESET
+# False path before placement, because the reset net is not buffered until
+# then and its timing says nothing. Layout steps after placement set
+# PF_RESET_TIMED in the environment to time the reset release.
+set_input_delay -clock clk_i -max $input_max [get_ports rst_ni]
+set_input_delay -clock clk_i -min $input_min [get_ports rst_ni]
+if {![info exists ::env(PF_RESET_TIMED)]} {
+  set_false_path -from [get_ports rst_ni]
+}
