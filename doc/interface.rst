@@ -286,7 +286,7 @@ the gradient accumulates::
 
 with ``re = e.re*x.re + e.im*x.im`` and ``im = e.im*x.re - e.re*x.im``, exact
 to 30 bits. The accumulator starts empty at the restart block and after every
-formed update. At the end of a period::
+block that ends a period, whether or not an update is formed. At the end of a period::
 
   delta[o][i][t] = sat(rnd(G[o][i][t], mu), 22)
 
@@ -726,7 +726,7 @@ copy with the same layout.
      - LIVE
      - RO
      - 0
-     - [0] draining, [1] locked, [2] swapped, [3] decision-directed,
+     - [0] draining, [1] locked, [2] swapped, [3] the context's last adapted block was decision-directed,
        [15:8] epoch, [19:16] generation, [30:24] update delay ``D``
    * - 0x20 to 0x2C
      - ACT_CFG0 to ACT_CFG3

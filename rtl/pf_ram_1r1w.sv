@@ -48,8 +48,8 @@ module pf_ram_1r1w #(
     logic [PadWidth-1:0] rdata_row[RowTiles];
     logic [PadWidth-1:0] rdata_sel;
 
-    assign wrow      = RowAw'(waddr_i >> MacroAw);
-    assign rrow      = RowAw'(raddr_i >> MacroAw);
+    assign wrow      = RowAw'({{MacroAw{1'b0}}, waddr_i} >> MacroAw);
+    assign rrow      = RowAw'({{MacroAw{1'b0}}, raddr_i} >> MacroAw);
     assign waddr_m   = MacroAw'(waddr_i);
     assign raddr_m   = MacroAw'(raddr_i);
     assign wdata_pad = PadWidth'(wdata_i);
