@@ -691,7 +691,7 @@ copy with the same layout.
    * - 0x04
      - CFG1
      - RW
-     - 0x0040C924
+     - 0x00408C44
      - [2:0] upd_log2, [8:4] mu_cma, [14:10] mu_dd, [15] adapt_en,
        [27:16] cma_periods
    * - 0x08
@@ -702,7 +702,7 @@ copy with the same layout.
    * - 0x0C
      - CFG3
      - RW
-     - 0x00000014
+     - 0x00000018
      - [3:0] foe_alpha, [4] foe_en
    * - 0x10
      - CONTROL

@@ -278,13 +278,13 @@ package pf_pkg;
       llr_width4: 1'b0,
       llr_scale: SCALE_W'(16),
       upd_log2: UPD_LOG2_W'(4),
-      mu_cma: MU_W'(18),
-      mu_dd: MU_W'(18),
+      mu_cma: MU_W'(4),
+      mu_dd: MU_W'(3),
       adapt_en: 1'b1,
       cma_periods: CMA_PERIODS_W'(64),
       cma_radius: RADIUS_W'(128),
       sym_level: LEVEL_W'(128),
-      foe_alpha: ALPHA_W'(4),
+      foe_alpha: ALPHA_W'(8),
       foe_en: 1'b1,
       delay: '0
   };

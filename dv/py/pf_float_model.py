@@ -1,0 +1,288 @@
+from dataclasses import dataclass
+
+import numpy as np
+
+FFE_GAIN = 2.0 ** (10 - 8)  # multiplier 1.0 is 2**10, accumulator shifted by 8
+QUARTER = np.pi / 2
+
+HUNT, VERIFY, LOCKED = range(3)
+
+
+@dataclass
+class Settings:
+    format: str = "qpsk"
+    syms: int = 32              # P
+    taps: int = 11
+    phases: int = 16
+    adapt_syms: int = 4         # S
+    sub_syms: int = 8
+    rounds: int = 2             # R
+    groups: int = 4
+    upd_log2: int = 4
+    mu_cma: float = 4
+    mu_dd: float = 3
+    adapt_en: bool = True
+    cma_periods: int = 16
+    cma_radius: float = 128.0
+    sym_level: float = 128.0
+    foe_alpha: int = 10
+    foe_en: bool = True
+    pilot_period: int = 0
+
+    @property
+    def delay(self):
+        return 4 * self.rounds * self.groups
+
+    @property
+    def period(self):
+        return 1 << self.upd_log2
+
+    @property
+    def centre(self):
+        return (self.taps - 1) // 2
+
+    @property
+    def lag(self):
+        """Output symbol k of block n is ingress symbol n*P + k - lag."""
+        return self.centre // 2
+
+
+def cma_radius(fmt, level):
+    moment = {"qpsk": 2.0, "16qam": 13.2}[fmt]  # E|s|^4 / E|s|^2 in units of level^2
+    return moment * level ** 2 / 256
+
+
+# DECISIONS AND METRICS
+def decide(r, fmt, level):
+    def component(x):
+        magnitude = level if fmt == "qpsk" else np.where(np.abs(x) > 2 * level, 3 * level, level)
+        return np.where(x >= 0, magnitude, -magnitude)
+    return component(r.real) + 1j * component(r.imag)
+
+
+def metrics(s, fmt, level):
+    """Max-log metrics in units of 4L/sigma^2, bits in output order, last axis."""
+    x, y = s.real, s.imag
+    if fmt == "qpsk":
+        return np.stack([x, y], axis=-1)
+
+    def g0(v):
+        return np.where(np.abs(v) <= 2 * level, v, 2 * (v - np.sign(v) * level))
+
+    def g1(v):
+        return 2 * level - np.abs(v)
+    return np.stack([g0(x), g1(x), g0(y), g1(y)], axis=-1)
+
+
+def quadrant(z):
+    return np.where(z.real >= 0, np.where(z.imag >= 0, 0, 3), np.where(z.imag >= 0, 1, 2))
+
+
+# PILOT LOCK
+class PilotLock:
+    def __init__(self, period):
+        self.period = period
+        self.count = 0
+        self.events = []
+        self.enter_hunt()
+
+    def enter_hunt(self):
+        self.state = HUNT
+        self.hunt_count = 0
+        self.score = [0] * self.period
+        self.pair = [None] * self.period
+        self.swap = False
+        self.rotation = [0, 0]
+        self.candidate = [None, None]
+        self.bad = 0
+        self.recorded = False
+
+    def lane(self, s_x, s_y, q):
+        """Returns (w_x, w_y, removed) for one lane, and steps the state machine."""
+        pos = self.count % self.period
+        self.count += 1
+        state = self.state
+        if state == HUNT:
+            self.hunt(pos, q)
+            return s_x, s_y, False
+        if state == VERIFY:
+            self.verify(pos, q)
+            return s_x, s_y, False
+
+        streams = (s_y, s_x) if self.swap else (s_x, s_y)
+        output = [w * (-1j) ** r for w, r in zip(streams, self.rotation)]
+        first, second = self.pilot, (self.pilot + 1) % self.period
+        if pos == first or pos == second:
+            self.locked(pos, q[::-1] if self.swap else q)
+            return output[0], output[1], True
+        return output[0], output[1], False
+
+    def hunt(self, pos, q):
+        if self.hunt_count < self.period:
+            self.score[pos] = 0
+        elif q == self.pair[pos]:
+            self.score[pos] = min(self.score[pos] + 1, 15)
+        else:
+            self.score[pos] = 0
+        self.pair[pos] = q
+        self.hunt_count += 1
+        if self.score[pos] == 8:
+            self.pilot = pos
+            self.state = VERIFY
+            self.recorded = False
+
+    def verify(self, pos, q):
+        if pos == self.pilot:
+            self.a0 = q
+            self.recorded = True
+        elif pos == (self.pilot + 1) % self.period and self.recorded:
+            relative = ((q[0] - self.a0[0]) % 4, (q[1] - self.a0[1]) % 4)
+            if relative not in ((0, 2), (2, 0)):
+                self.enter_hunt()
+                return
+            self.swap = relative == (2, 0)
+            self.rotation = [self.a0[1], self.a0[0]] if self.swap else list(self.a0)
+            self.state = LOCKED
+            self.recorded = False
+            self.events.append(("acquired", self.count - 1))
+
+    def locked(self, pos, q):
+        if pos == self.pilot:
+            self.a0 = q
+            self.recorded = True
+            return
+        if not self.recorded:
+            return
+        self.recorded = False
+        good = (q[0] - self.a0[0]) % 4 == 0 and (q[1] - self.a0[1]) % 4 == 2
+        if not good:
+            self.bad += 1
+            if self.bad == 4:
+                self.events.append(("lost", self.count - 1))
+                self.enter_hunt()
+            return
+        self.bad = 0
+        for stream in range(2):
+            if self.a0[stream] == self.rotation[stream]:
+                self.candidate[stream] = None
+            elif self.candidate[stream] == self.a0[stream]:
+                self.rotation[stream] = self.a0[stream]
+                self.candidate[stream] = None
+                self.events.append(("slip", self.count - 1))
+            else:
+                self.candidate[stream] = self.a0[stream]
+
+
+# RECEIVER
+class Receiver:
+    def __init__(self, settings):
+        cfg = self.cfg = settings
+        if cfg.format not in ("qpsk", "16qam"):
+            raise ValueError(f"format {cfg.format} is not modelled")
+        if cfg.groups < 1:
+            raise ValueError("a context without groups processes no blocks")
+        self.taps = np.zeros((2, 2, cfg.taps), complex)
+        self.taps[0, 0, cfg.centre] = self.taps[1, 1, cfg.centre] = 1.0
+        self.tail = np.zeros((2, cfg.taps - 1), complex)
+        self.gradient = np.zeros_like(self.taps)
+        self.pending = {}
+        self.block_index = 0
+        self.last_output = np.zeros(2, complex)
+        self.foe_average = 0.0
+        self.carrier = 0.0
+        test = (np.arange(cfg.phases) - cfg.phases // 2) * QUARTER / cfg.phases
+        self.test_phasors = np.exp(-1j * test)
+        self.previous_distance = np.zeros((2, cfg.phases))
+        self.unwrap = np.full(2, cfg.phases // 2)
+        self.adapted = np.arange(cfg.adapt_syms) * cfg.syms // cfg.adapt_syms
+        self.lock = PilotLock(cfg.pilot_period) if cfg.pilot_period else None
+
+    def ffe(self, samples):
+        cfg = self.cfg
+        extended = np.concatenate([self.tail, samples], axis=1)
+        self.tail = extended[:, -(cfg.taps - 1):]
+        windows = np.lib.stride_tricks.sliding_window_view(extended, cfg.taps, axis=1)
+        windows = windows[:, cfg.centre % 2::2][:, :cfg.syms]     # (input, symbol, tap)
+        return FFE_GAIN * np.einsum("oit,ikt->ok", self.taps, windows), windows
+
+    def foe(self, y):
+        cfg = self.cfg
+        previous = np.concatenate([self.last_output[:, None], y[:, :-1]], axis=1)
+        self.last_output = y[:, -1].copy()
+        v = y * np.conj(previous) / 64
+        statistic = np.sum((v * v / 512) ** 2 / 512)
+        self.foe_average += (statistic - self.foe_average) / 2 ** cfg.foe_alpha
+        frequency = np.angle(self.foe_average) / 4 if cfg.foe_en else 0.0
+        phase = self.carrier + frequency * np.arange(1, cfg.syms + 1)
+        self.carrier = np.angle(np.exp(1j * (self.carrier + cfg.syms * frequency)))
+        return y * np.exp(-1j * phase), phase
+
+    def bps(self, z):
+        cfg = self.cfg
+        steps = 4 * cfg.phases
+        trial = z[:, :, None] * self.test_phasors                  # (pol, symbol, phase)
+        distance = np.abs(trial - decide(trial, cfg.format, cfg.sym_level)) ** 2
+        subs = distance.reshape(2, -1, cfg.sub_syms, cfg.phases).sum(axis=2)
+        sums = np.concatenate([self.previous_distance[:, None], subs], axis=1)
+        sums = sums[:, :-1] + sums[:, 1:]
+        self.previous_distance = subs[:, -1]
+        angle = np.empty(z.shape)
+        for pol in range(2):
+            for j, best in enumerate(np.argmin(sums[pol], axis=1)):
+                delta = (best - self.unwrap[pol]) % cfg.phases
+                if delta >= cfg.phases // 2:
+                    delta -= cfg.phases
+                self.unwrap[pol] = (self.unwrap[pol] + delta) % steps
+                unwrapped = (self.unwrap[pol] - cfg.phases // 2) % steps
+                angle[pol, j * cfg.sub_syms:(j + 1) * cfg.sub_syms] = unwrapped * 2 * np.pi / steps
+        return z * np.exp(-1j * angle), angle
+
+    def adapt(self, y, s, theta, windows, cma):
+        cfg = self.cfg
+        k = self.adapted
+        if cma:
+            error = np.zeros((2, k.size), complex)
+            error[0] = y[0, k] * (cfg.cma_radius - np.abs(y[0, k]) ** 2 / 256) / 64
+        else:
+            error = (decide(s[:, k], cfg.format, cfg.sym_level) - s[:, k]) * np.exp(1j * theta[:, k])
+        self.gradient += np.einsum("os,ist->oit", error, np.conj(windows[:, k]))
+
+        n = self.block_index
+        if (n + 1) % cfg.period:
+            return
+        if cfg.adapt_en:
+            mu = cfg.mu_cma if cma else cfg.mu_dd
+            delta = self.gradient * 2.0 ** -(mu + 20)
+            if cma:
+                delta[1, 1] = np.conj(delta[0, 0, ::-1])
+                delta[1, 0] = -np.conj(delta[0, 1, ::-1])
+            target = n + cfg.delay
+            self.pending[target] = self.pending.get(target, 0) + delta
+        self.gradient = np.zeros_like(self.taps)
+
+    def block(self, samples):
+        """One ingress block (2, 2P) in ADC units. Returns the lanes of its output."""
+        cfg = self.cfg
+        n = self.block_index
+        if n in self.pending:
+            self.taps += self.pending.pop(n)
+        cma = n // cfg.period < cfg.cma_periods
+
+        y, windows = self.ffe(samples)
+        z, phi = self.foe(y)
+        s, bps_angle = self.bps(z)
+        theta = phi + bps_angle
+        self.adapt(y, s, theta, windows, cma)
+
+        output = s.copy()
+        removed = np.zeros(cfg.syms, bool)
+        locked = np.zeros(cfg.syms, bool)
+        if self.lock:
+            quadrants = quadrant(s).T.tolist()
+            for k in range(cfg.syms):
+                output[0, k], output[1, k], removed[k] = self.lock.lane(s[0, k], s[1, k], tuple(quadrants[k]))
+                locked[k] = self.lock.state == LOCKED
+        self.block_index += 1
+        return {"y": y, "s": s, "output": output, "removed": removed, "locked": locked,
+                "metrics": metrics(output, cfg.format, cfg.sym_level), "cma": cma,
+                "frequency": np.angle(self.foe_average) / 4}

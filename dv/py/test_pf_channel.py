@@ -1,0 +1,89 @@
+#!/usr/bin/env python3
+import os
+import sys
+import tempfile
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import pf_channel as channel  # noqa: E402
+
+failures = []
+passes = []
+
+
+def check(name, condition):
+    (passes if condition else failures).append(name)
+    print(f"{'ok  ' if condition else 'FAIL'} {name}")
+
+
+def centres(capture):
+    adc = capture.adc_i.astype(float) + 1j * capture.adc_q
+    return adc[:, ::channel.SPS] / capture.scale
+
+
+# CLEAN CHANNEL DECISIONS
+for fmt in channel.BITS_PER_SYMBOL:
+    args = channel.parse(["--format", fmt, "--blocks", "64", "--snr-db", "40", "--seed", "7"])
+    capture = channel.generate(args)
+    decided = channel.decide_bits(centres(capture), fmt)
+    check(f"{fmt} decisions at symbol centres", np.array_equal(decided, capture.bits))
+    check(f"{fmt} measured SNR", abs(capture.meta["snr_db_measured"] - 40) < 0.3)
+
+# PILOTS
+period, offset = 64, 5
+args = channel.parse(["--format", "16qam", "--blocks", "40", "--pilot-period", str(period),
+                      "--pilot-offset", str(offset), "--seed", "3"])
+capture = channel.generate(args)
+expected = [m for m in range(capture.pilot.size) if m >= offset and (m - offset) % period in (0, 1)]
+check("pilot positions", np.array_equal(np.flatnonzero(capture.pilot), expected))
+corner = channel.LEVEL["16qam"] * (3 + 3j)
+first, second = np.array(expected[0::2]), np.array(expected[1::2])
+received = centres(capture)
+check("pilot X sends C, C", np.allclose(capture.symbols[0, expected], corner))
+check("pilot Y sends C, -C", np.allclose(capture.symbols[1, first], corner)
+      and np.allclose(capture.symbols[1, second], -corner))
+check("received pilots decide to the corner", np.array_equal(
+    channel.decide_bits(received[:, expected], "16qam"),
+    channel.decide_bits(capture.symbols[:, expected], "16qam")))
+check("pilots carry no bits", not capture.bits[:, capture.pilot].any())
+
+# POLARIZATION SWAP AND SLIP
+args = channel.parse(["--blocks", "32", "--pol-swap", "--slips", "300", "--seed", "4"])
+capture = channel.generate(args)
+rotation = np.where(np.arange(capture.pilot.size) >= 300, 1j, 1)
+undone = np.stack([-capture.rx[1], capture.rx[0]])[:, ::2] / capture.scale / rotation
+check("pol swap and slip", np.array_equal(channel.decide_bits(undone, "qpsk"), capture.bits))
+
+# TDATA LAYOUT
+args = channel.parse(["--blocks", "4", "--syms-per-block", "8", "--seed", "5"])
+capture = channel.generate(args)
+lines = channel.pack_blocks(capture.adc_i, capture.adc_q, 8)
+check("TDATA width", all(len(line) == 64 * 8 // 4 for line in lines))
+samples = 2 * 8
+word = int(lines[2], 16)
+fields_match = True
+for p in range(2):
+    for s in range(samples):
+        bits = (word >> (16 * (p * samples + s))) & 0xFFFF
+        i = np.int8(np.uint8(bits & 0xFF))
+        q = np.int8(np.uint8(bits >> 8))
+        fields_match &= i == capture.adc_i[p, 2 * samples + s] and q == capture.adc_q[p, 2 * samples + s]
+check("TDATA sample placement", fields_match)
+adc_i, adc_q = channel.unpack_blocks(lines, 8)
+check("TDATA round trip", np.array_equal(adc_i, capture.adc_i) and np.array_equal(adc_q, capture.adc_q))
+
+# FILES
+with tempfile.TemporaryDirectory() as folder:
+    args = channel.parse(["--format", "16qam", "--blocks", "8", "--pilot-period", "40",
+                          "--out", os.path.join(folder, "run")])
+    capture = channel.generate(args)
+    channel.write_files(capture, args)
+    bits, pilot = channel.read_bits(args.out + ".bits.hex", 4)
+    check("bits file round trip", np.array_equal(bits, capture.bits) and np.array_equal(pilot, capture.pilot))
+    with open(args.out + ".blocks.hex") as f:
+        adc_i, adc_q = channel.unpack_blocks(f.readlines(), args.syms_per_block)
+    check("blocks file round trip", np.array_equal(adc_i, capture.adc_i) and np.array_equal(adc_q, capture.adc_q))
+
+print(f"channel: {len(passes)} passed, {len(failures)} failed")
+sys.exit(1 if failures else 0)
