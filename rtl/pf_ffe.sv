@@ -1,0 +1,65 @@
+// Two-by-two fractionally spaced FFE, one lane per output symbol.
+
+`include "pf_assert.svh"
+
+module pf_ffe
+  import pf_pkg::*;
+(
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  pf_desc_t   desc_i,  // AT_FFE
+    input  ext_block_t ext_i,
+    input  taps_t      taps_i,
+    output pf_desc_t   desc_o,  // AT_FOE
+    output sym_block_t y_o
+);
+
+  localparam int unsigned BodyW = $bits(pf_desc_t) - 1;
+
+  // LANES
+  for (genvar k = 0; k < P; k++) begin : g_lane
+    csample_t [POLS-1:0][TAPS-1:0] window;
+    cplx_t    [POLS-1:0]           y;
+
+    for (genvar i = 0; i < POLS; i++) begin : g_pol
+      assign window[i] = ext_i[i][2*k+TAP_OFFSET+:TAPS];
+    end
+
+    pf_ffe_lane u_lane (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .valid_i (desc_i.valid),
+        .window_i(window),
+        .taps_i  (taps_i),
+        .y_o     (y)
+    );
+
+    for (genvar o = 0; o < POLS; o++) begin : g_out
+      assign y_o[o][k] = y[o];
+    end
+  end
+
+  // DESCRIPTOR
+  logic [LAT_FFE-1:0]            valid_q;
+  logic [LAT_FFE-1:0][BodyW-1:0] body_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[LAT_FFE-2:0], desc_i.valid};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    body_q <= {body_q[LAT_FFE-2:0], BodyW'(desc_i)};
+  end
+
+  assign desc_o = pf_desc_t'({valid_q[LAT_FFE-1], body_q[LAT_FFE-1]});
+
+  // CHECKS
+  `PF_ASSERT_KNOWN(desc_valid_known_a, desc_i.valid)
+  `PF_ASSERT(valid_latency_a, desc_i.valid |-> ##LAT_FFE desc_o.valid)
+  `PF_ASSERT(bubble_latency_a, !desc_i.valid |-> ##LAT_FFE !desc_o.valid)
+
+endmodule
