@@ -140,6 +140,7 @@ indexed by context are ``[CONTEXTS-1:0]``.
   draining group), for egress ownership
 - ``queue_empty_i[c]`` from ``pf_egress``, for the drain
 - ``active_cfg_o[c]`` (``pf_cfg_t``), ``epoch_o[c]``, ``gen_o[c]``,
+  ``keep_gen_o[c]`` (the generation started by the last soft reset),
   ``commit_pending_o[c]``, ``reset_pending_o[c]`` (sampled, not yet applied),
   ``draining_o[c]``
 - ``slot_o``, ``round_o`` (24 bits), ``group_owner_o[g]`` (4 bits),
@@ -184,7 +185,8 @@ indexed by context are ``[CONTEXTS-1:0]``.
 - ``desc_i``, ``llr_i``, ``count_i``, ``lock_i`` at ``AT_EGRESS``
 - ``owner_valid_i``, ``owner_ctx_i`` from ``pf_sched``, delayed inside by
   ``EGRESS_OWN_DELAY``
-- ``gen_i[c]`` current generation, older blocks are dropped
+- ``keep_gen_i[c]`` from ``pf_sched``: blocks in flight older than it are
+  dropped, and blocks queued when it moves are dropped at the head
 - the ``m_axis_*`` ports of the top
 - ``queue_empty_o[c]``, ``overflow_o[c]``, ``reset_drop_o[c]`` (2 bits),
   ``transfer_o[c]``

@@ -17,7 +17,7 @@ module pf_egress
     // Ownership and generations
     input logic                           owner_valid_i,
     input logic [   CTX_W-1:0]            owner_ctx_i,
-    input logic [CONTEXTS-1:0][GEN_W-1:0] gen_i,
+    input logic [CONTEXTS-1:0][GEN_W-1:0] keep_gen_i,
 
     // AXI4-Stream master
     output logic                  m_axis_tvalid_o,
@@ -74,6 +74,8 @@ module pf_egress
   logic [  CONTEXTS-1:0][       OCC_W-1:0]              occ_q;
   logic [  CONTEXTS-1:0][EGRESS_DEPTH-1:0][TUSER_W-1:0] tuser_q;
   logic [  CONTEXTS-1:0][EGRESS_DEPTH-1:0][  GEN_W-1:0] gen_q;
+  logic [  CONTEXTS-1:0][EGRESS_DEPTH-1:0]              flushed_q;  // queued before a soft reset
+  logic [  CONTEXTS-1:0][       GEN_W-1:0]              keep_seen_q;
   logic [  CONTEXTS-1:0]                                head_valid_q;
   logic                                                 fill_valid_q;
   logic [     CTX_W-1:0]                                fill_ctx_q;
@@ -81,6 +83,7 @@ module pf_egress
 
   logic [  CONTEXTS-1:0][     TUSER_W-1:0]              head_tuser;
   logic [  CONTEXTS-1:0][       GEN_W-1:0]              head_gen;
+  logic [  CONTEXTS-1:0]                                keep_moved;
   logic [  CONTEXTS-1:0][  OUT_DATA_W-1:0]              head_data;
   logic [  CONTEXTS-1:0]                                from_ram;
   logic [  CONTEXTS-1:0]                                stale;
@@ -89,8 +92,9 @@ module pf_egress
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_head
     assign head_tuser[c] = tuser_q[c][rd_ptr_q[c]];
     assign head_gen[c]   = gen_q[c][rd_ptr_q[c]];
+    assign keep_moved[c] = keep_gen_i[c] != keep_seen_q[c];
     assign from_ram[c]   = fill_valid_q && (fill_ctx_q == CTX_W'(c));
-    assign stale[c]      = (occ_q[c] != '0) && (head_gen[c] != gen_i[c]);
+    assign stale[c]      = (occ_q[c] != '0) && flushed_q[c][rd_ptr_q[c]];
     assign has_block[c]  = (occ_q[c] != '0) && !stale[c] && (head_valid_q[c] || from_ram[c]);
   end
 
@@ -172,6 +176,14 @@ module pf_egress
   assign m_axis_tdest_o  = sel_ctx;
 
   // ARRIVALS
+  // A block in flight is at most two generations old, so a window of half the
+  // generation range tells older from newer.
+  function automatic logic older(input logic [GEN_W-1:0] gen, input logic [GEN_W-1:0] keep);
+    logic [GEN_W-1:0] distance;
+    distance = keep - gen;
+    return (distance != '0) && !distance[GEN_W-1];
+  endfunction
+
   logic [CONTEXTS-1:0] arrive;
   logic [CONTEXTS-1:0] arrive_stale;
   logic [CONTEXTS-1:0] push;
@@ -185,7 +197,7 @@ module pf_egress
 
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_arrive
     assign arrive[c]        = desc_i.valid && (desc_i.ctx == CTX_W'(c));
-    assign arrive_stale[c]  = arrive[c] && (desc_i.gen != gen_i[c]);
+    assign arrive_stale[c]  = arrive[c] && older(desc_i.gen, keep_gen_i[c]);
     assign push[c]          = arrive[c] && !arrive_stale[c] && (occ_q[c] != FULL);
     assign overflow_o[c]    = arrive[c] && !arrive_stale[c] && (occ_q[c] == FULL);
     assign leave[c]         = transfer_o[c] || stale[c];
@@ -308,6 +320,26 @@ module pf_egress
       if (push[c]) begin
         tuser_q[c][wr_ptr_q[c]] <= tuser_in;
         gen_q[c][wr_ptr_q[c]]   <= desc_i.gen;
+      end
+    end
+
+    // A soft reset marks every block queued before it
+    logic [EGRESS_DEPTH-1:0] flushed_d;
+
+    always_comb begin
+      flushed_d = flushed_q[c] | {EGRESS_DEPTH{keep_moved[c]}};
+      if (push[c]) begin
+        flushed_d[wr_ptr_q[c]] = 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        flushed_q[c]   <= '0;
+        keep_seen_q[c] <= '0;
+      end else begin
+        flushed_q[c]   <= flushed_d;
+        keep_seen_q[c] <= keep_gen_i[c];
       end
     end
 

@@ -27,6 +27,7 @@ module pf_sched
     output pf_cfg_t     [CONTEXTS-1:0]              active_cfg_o,
     output logic        [CONTEXTS-1:0][EPOCH_W-1:0] epoch_o,
     output logic        [CONTEXTS-1:0][  GEN_W-1:0] gen_o,
+    output logic        [CONTEXTS-1:0][  GEN_W-1:0] keep_gen_o,
     output logic        [CONTEXTS-1:0]              commit_pending_o,
     output logic        [CONTEXTS-1:0]              reset_pending_o,
     output logic        [CONTEXTS-1:0]              draining_o,
@@ -86,6 +87,8 @@ module pf_sched
   logic [CONTEXTS-1:0][EPOCH_W-1:0] epoch_d;
   logic [CONTEXTS-1:0][GEN_W-1:0] gen_q;
   logic [CONTEXTS-1:0][GEN_W-1:0] gen_d;
+  logic [CONTEXTS-1:0][GEN_W-1:0] keep_gen_q;  // first generation a soft reset keeps
+  logic [CONTEXTS-1:0][GEN_W-1:0] keep_gen_d;
   logic [CONTEXTS-1:0] restart_q;  // next block issued starts a generation
   logic [CONTEXTS-1:0] restart_d;
   logic [CONTEXTS-1:0] draining_q;
@@ -428,6 +431,7 @@ module pf_sched
     cfg_d         = cfg_q;
     epoch_d       = epoch_q;
     gen_d         = gen_q;
+    keep_gen_d    = keep_gen_q;
     restart_d     = restart_q;
     draining_d    = draining_q;
     flush_d       = '0;
@@ -460,6 +464,10 @@ module pf_sched
           restart_d[c] = 1'b1;
         end
 
+        if (reset_pending_q[c]) begin
+          keep_gen_d[c] = gen_q[c] + 1'b1;
+        end
+
         flush_d[c]  = reset_pending_q[c] || (commit_ok_d[c] && (shadow_q[c].groups == '0));
         reject_d[c] = commit_refused_d[c];
       end
@@ -490,6 +498,7 @@ module pf_sched
       cfg_q            <= {CONTEXTS{CFG_RESET}};
       epoch_q          <= '0;
       gen_q            <= '0;
+      keep_gen_q       <= '0;
       restart_q        <= '1;
       draining_q       <= '0;
       idle_q           <= {CONTEXTS{IDLE_W'(IDLE_MAX)}};
@@ -511,6 +520,7 @@ module pf_sched
       cfg_q            <= cfg_d;
       epoch_q          <= epoch_d;
       gen_q            <= gen_d;
+      keep_gen_q       <= keep_gen_d;
       restart_q        <= restart_d;
       draining_q       <= draining_d;
       idle_q           <= idle_d;
@@ -566,6 +576,7 @@ module pf_sched
   assign active_cfg_o     = cfg_q;
   assign epoch_o          = epoch_q;
   assign gen_o            = gen_q;
+  assign keep_gen_o       = keep_gen_q;
   assign commit_pending_o = commit_pending_q;
   assign reset_pending_o  = reset_pending_q;
   assign draining_o       = draining_q;
