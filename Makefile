@@ -124,6 +124,7 @@ KNOWN_FAIL :=
 SIM_TESTS  :=
 include dv/tests.mk
 -include $(sort $(wildcard dv/*/tests.mk dv/*/*/tests.mk))
+include dv/mutants.mk
 
 # Every entry is NAME (Verilator) or sim:NAME (the simulator, run by the
 # sim-NAME targets of tools/tools.mk). KNOWN_FAIL takes either form.
