@@ -89,8 +89,7 @@ module pf_cordic
   endfunction
 
   // CHECKS
-  // The pipeline has no reset and no valid, so the checks look only at known values.
-  `PF_ASSERT_NEVER_AT(RotatedRight, !$isunknown(stage_q[0].x) && stage_q[0].x[CORDIC_W-1], clk_i,
-                      1'b0)
+  // The pre-rotation negates X, which must not be the most negative value.
+  `PF_ASSERT_NEVER_AT(NegationFits, x_i == {1'b1, {(CORDIC_W - 1) {1'b0}}}, clk_i, 1'b0)
 
 endmodule
