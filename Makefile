@@ -47,7 +47,7 @@ lint-macros:
 # TESTS
 # A test is declared in dv/tests.mk with
 #
-#   $(eval $(call pf_verilator_test,NAME,TOP,FILE_LISTS,SOURCES,PLUSARGS[,VERILATOR_FLAGS[,PREREQUISITES]]))
+#   $(eval $(call pf_verilator_test,NAME,TOP,FILE_LISTS,SOURCES,PLUSARGS[,VERILATOR_FLAGS[,PREREQUISITES[,BUILD]]]))
 #
 #   NAME             target name, built in build/NAME/
 #   TOP              top module of the testbench
@@ -58,6 +58,7 @@ lint-macros:
 #   VERILATOR_FLAGS  extra compile flags, such as -GDEPTH=8
 #   PREREQUISITES    files made before the run (vectors written by a
 #                    generator, with their own rules in dv/tests.mk)
+#   BUILD            optional name of a shared compiled model
 #
 # Add NAME to TESTS, to KNOWN_FAIL as well if it is a known failure (it runs
 # but does not fail the target), and to SIM_TESTS to run it on the simulator
@@ -78,6 +79,28 @@ ifeq ($(COVERAGE),1)
 PF_VERILATOR_FLAGS += --coverage-line
 endif
 
+# Tests that name the same BUILD share one compiled model, so a testbench that
+# picks its test by plusarg is compiled once per build list.
+define pf_verilator_build
+PF_BUILDS_DEFINED += $(1)
+PF_BUILD_VFLAGS_$(1) = $$(PF_VERILATOR_FLAGS) $(5) --top-module $(2) \
+  -Mdir $(BUILD_DIR)/$(1)/obj $(addprefix -f ,$(3)) $(4)
+
+-include $(BUILD_DIR)/$(1)/deps.mk
+
+$(BUILD_DIR)/$(1)/flags: FORCE
+	@mkdir -p $$(@D)
+	@echo '$$(PF_BUILD_VFLAGS_$(1))' | cmp -s - $$@ || echo '$$(PF_BUILD_VFLAGS_$(1))' > $$@
+
+$(BUILD_DIR)/$(1)/obj/V$(2)__verFiles.dat: $(BUILD_DIR)/$(1)/flags $(3) $(4)
+	@echo "[build] $(1)"
+	@$(VERILATOR) $$(PF_BUILD_VFLAGS_$(1)) > $(BUILD_DIR)/$(1)/build.log 2>&1 \
+	  || { rm -f $$@; tail -n 40 $(BUILD_DIR)/$(1)/build.log; echo "[build] $(1) FAILED"; exit 1; }
+	@deps="$$$$(sed -e 's/^[^:]*://' $(BUILD_DIR)/$(1)/obj/V$(2)__ver.d | tr '\\\n' '  ')"; \
+	  { echo "$$@: $$$$deps"; echo "$$$$deps:"; } > $(BUILD_DIR)/$(1)/deps.mk
+	@touch $$@
+endef
+
 define pf_verilator_test
 PF_TESTS_DEFINED += $(1)
 PF_TEST_TOP_$(1)    := $(2)
@@ -86,29 +109,17 @@ PF_TEST_SOURCES_$(1) := $(4)
 PF_TEST_ARGS_$(1)   := $(5)
 PF_TEST_FLAGS_$(1)  := $(6)
 PF_TEST_PREREQ_$(1) := $(7)
-PF_TEST_VFLAGS_$(1) = $$(PF_VERILATOR_FLAGS) $(6) --top-module $(2) \
-  -Mdir $(BUILD_DIR)/$(1)/obj $(addprefix -f ,$(3)) $(4)
+PF_TEST_BUILD_$(1)  := $(or $(8),$(1))
+$(if $(filter $(or $(8),$(1)),$(PF_BUILDS_DEFINED)),,$(eval $(call pf_verilator_build,$(or $(8),$(1)),$(2),$(3),$(4),$(6))))
+PF_TEST_VFLAGS_$(1) = $$(PF_BUILD_VFLAGS_$(or $(8),$(1)))
 
 .PHONY: $(1)
 
--include $(BUILD_DIR)/$(1)/deps.mk
-
-$(BUILD_DIR)/$(1)/flags: FORCE
-	@mkdir -p $$(@D)
-	@echo '$$(PF_TEST_VFLAGS_$(1))' | cmp -s - $$@ || echo '$$(PF_TEST_VFLAGS_$(1))' > $$@
-
-$(BUILD_DIR)/$(1)/obj/V$(2)__verFiles.dat: $(BUILD_DIR)/$(1)/flags $(3) $(4)
-	@echo "[build] $(1)"
-	@$(VERILATOR) $$(PF_TEST_VFLAGS_$(1)) > $(BUILD_DIR)/$(1)/build.log 2>&1 \
-	  || { rm -f $$@; tail -n 40 $(BUILD_DIR)/$(1)/build.log; echo "[build] $(1) FAILED"; exit 1; }
-	@deps="$$$$(sed -e 's/^[^:]*://' $(BUILD_DIR)/$(1)/obj/V$(2)__ver.d | tr '\\\n' '  ')"; \
-	  { echo "$$@: $$$$deps"; echo "$$$$deps:"; } > $(BUILD_DIR)/$(1)/deps.mk
-	@touch $$@
-
-$(1): $(BUILD_DIR)/$(1)/obj/V$(2)__verFiles.dat $(7)
+$(1): $(BUILD_DIR)/$(or $(8),$(1))/obj/V$(2)__verFiles.dat $(7)
+	@mkdir -p $(BUILD_DIR)/$(1)
 	@rm -f $(BUILD_DIR)/$(1)/result
 	@echo "[run] $(1) seed $(SEED)"
-	@status=0; timeout $(PF_TEST_TIMEOUT) $(BUILD_DIR)/$(1)/obj/V$(2) $$(PF_RUN_FLAGS) \
+	@status=0; timeout $(PF_TEST_TIMEOUT) $(BUILD_DIR)/$(or $(8),$(1))/obj/V$(2) $$(PF_RUN_FLAGS) \
 	  +verilator+coverage+file+$(BUILD_DIR)/$(1)/coverage.dat $(5) \
 	  > $(BUILD_DIR)/$(1)/run.log 2>&1 || status=$$$$?; \
 	if [ $$$$status -eq 0 ] && grep -qE '$$(PF_PASS_REGEX)' $(BUILD_DIR)/$(1)/run.log; then \

@@ -15,7 +15,7 @@ endif
 MUTANT_IDS := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row))))
 
 # Test flags with every file list and rtl/ path moved into the mutant's copy
-pf_mutant_flags = $(foreach word,$(subst $(BUILD_DIR)/$(2)/obj,$(MUTANT_DIR)/$(1)/obj,$(PF_TEST_VFLAGS_$(2))),\
+pf_mutant_flags = $(foreach word,$(subst $(BUILD_DIR)/$(PF_TEST_BUILD_$(2))/obj,$(MUTANT_DIR)/$(1)/obj,$(PF_TEST_VFLAGS_$(2))),\
   $(if $(filter %.f,$(word)),$(MUTANT_DIR)/$(1)/$(word),$(patsubst rtl/%,$(MUTANT_DIR)/$(1)/rtl/%,$(word))))
 
 # ID, TEST

@@ -14,3 +14,74 @@ $(eval $(call pf_verilator_test,unit_ctx_store_max,pf_ctx_store_tb,rtl/pf_build_
 $(eval $(call pf_verilator_test,unit_ffe,pf_ffe_tb,rtl/pf_build_default.f,dv/unit/ffe/pf_ffe_tb.sv,))
 TESTS += unit_ctx_store unit_ctx_store_min unit_ctx_store_max unit_ffe
 SIM_TESTS += unit_ctx_store unit_ffe
+
+# TOP-LEVEL TESTBENCH
+# Every test runs pf_tb with the bit-exact model behind DPI-C. Channel vectors
+# are generated into the test's own build folder before the run.
+PF_TB_LIST    := dv/tb/pf_tb.f
+PF_TB_MODEL   := $(filter-out %selftest.cpp,$(wildcard dv/model/*.cpp))
+PF_TB_CHANNEL := python3 dv/py/pf_channel.py
+
+# NAME, TEST, BUILD_LIST[, PLUSARGS[, PREREQUISITES]]: one compiled testbench per build list
+define pf_tb_test
+$(eval $(call pf_verilator_test,$(1),pf_tb,$(3) $(PF_TB_LIST),$(PF_TB_MODEL),+test=$(2) $(4),,$(5),tb_$(basename $(notdir $(3)))))
+endef
+
+# NAME, CHANNEL_OPTIONS: writes build/NAME/channel.blocks.hex and .bits.hex
+define pf_tb_vectors
+$(BUILD_DIR)/$(1)/channel.blocks.hex: dv/py/pf_channel.py
+	@mkdir -p $$(@D)
+	$(PF_TB_CHANNEL) $(2) --out $(BUILD_DIR)/$(1)/channel > $(BUILD_DIR)/$(1)/channel.log
+endef
+
+PF_TB_VECTORS = +vectors=$(BUILD_DIR)/$(1)/channel
+PF_TB_VECTOR_FILE = $(BUILD_DIR)/$(1)/channel.blocks.hex
+
+$(eval $(call pf_tb_vectors,pilots_off,--blocks 200 --freq-offset-hz 50e6 --dgd-ps 10))
+$(eval $(call pf_tb_vectors,pilot_40,--blocks 300 --pilot-period 40 --freq-offset-hz 50e6 --dgd-ps 10))
+$(eval $(call pf_tb_vectors,pilot_256,--blocks 300 --pilot-period 256 --freq-offset-hz 50e6 --dgd-ps 10))
+$(eval $(call pf_tb_vectors,slips,--blocks 300 --pilot-period 40 --slips 3001 6000))
+$(eval $(call pf_tb_vectors,saturation,--blocks 200 --pilot-period 40 --saturate))
+$(eval $(call pf_tb_vectors,commit_keep_format_mid_frame,--blocks 500 --pilot-period 40 --freq-offset-hz 20e6))
+$(eval $(call pf_tb_vectors,pilot_90,--blocks 300 --pilot-period 90 --freq-offset-hz 50e6 --dgd-ps 10))
+$(eval $(call pf_tb_vectors,pilot_100,--blocks 300 --pilot-period 100 --freq-offset-hz 50e6 --dgd-ps 10))
+$(eval $(call pf_tb_vectors,pol_swap,--syms-per-block 8 --blocks 1200 --pilot-period 40 --pol-swap --freq-offset-hz 20e6))
+$(eval $(call pf_tb_vectors,accuracy,--blocks 8000 --pilot-period 40 --snr-db 12 --freq-offset-hz 50e6 --linewidth-hz 100e3 --dgd-ps 10))
+
+$(eval $(call pf_tb_test,share_4,share_4,rtl/pf_build_default.f))
+$(eval $(call pf_tb_test,share_4_min,share_4,rtl/pf_build_min.f))
+$(eval $(call pf_tb_test,share_4_max,share_4,rtl/pf_build_max.f))
+$(eval $(call pf_tb_test,share_16,share_16,rtl/pf_build_default.f))
+$(eval $(call pf_tb_test,share_32,share_32,rtl/pf_build_default.f))
+$(foreach t,pilots_off pilot_40 pilot_90 pilot_100 pilot_256 slips saturation commit_keep_format_mid_frame accuracy,\
+  $(eval $(call pf_tb_test,$(t),$(t),rtl/pf_build_default.f,$(call PF_TB_VECTORS,$(t)),$(call PF_TB_VECTOR_FILE,$(t)))))
+$(foreach t,backpressure_random backpressure_long global_reset_mid_traffic soft_reset_mid_traffic \
+  restart_commit llr_4bit llr_5bit multi_context_isolation apb_unmapped,\
+  $(eval $(call pf_tb_test,$(t),$(t),rtl/pf_build_default.f)))
+$(eval $(call pf_tb_test,bad_tdest,bad_tdest,dv/tb/pf_build_ctx6.f))
+$(foreach t,drain_disabled share_change_isolation,$(eval $(call pf_tb_test,$(t),$(t),rtl/pf_build_default.f)))
+$(eval $(call pf_tb_test,pol_swap,pol_swap,rtl/pf_build_min.f,$(call PF_TB_VECTORS,pol_swap),$(call PF_TB_VECTOR_FILE,pol_swap)))
+$(foreach t,relock_new_offset reacquire_budget share_4_28 first_cycle_after_reset,\
+  $(eval $(call pf_tb_test,$(t),$(t),rtl/pf_build_min.f)))
+
+TESTS += share_4 share_4_min share_4_max share_16 share_32 pilots_off pilot_40 pilot_256 slips \
+  saturation backpressure_random backpressure_long global_reset_mid_traffic soft_reset_mid_traffic \
+  restart_commit commit_keep_format_mid_frame llr_4bit llr_5bit multi_context_isolation bad_tdest \
+  apb_unmapped pilot_90 pilot_100 pol_swap relock_new_offset reacquire_budget drain_disabled share_4_28 \
+  share_change_isolation first_cycle_after_reset pf_model_selftest
+SIM_TESTS += share_4 share_32
+
+# MODEL SELF-CHECK
+.PHONY: pf_model_selftest
+pf_model_selftest: $(wildcard dv/model/*.cpp dv/model/*.h)
+	@mkdir -p $(BUILD_DIR)/pf_model_selftest
+	@rm -f $(BUILD_DIR)/pf_model_selftest/result
+	@g++ -std=c++17 -O2 -Wall -o $(BUILD_DIR)/pf_model_selftest/selftest \
+	  $(filter-out dv/model/pf_dpi.cpp,$(filter %.cpp,$^))
+	@if $(BUILD_DIR)/pf_model_selftest/selftest > $(BUILD_DIR)/pf_model_selftest/run.log 2>&1; then \
+	  echo PASS > $(BUILD_DIR)/pf_model_selftest/result; echo "[pass] pf_model_selftest"; \
+	else echo FAIL > $(BUILD_DIR)/pf_model_selftest/result; cat $(BUILD_DIR)/pf_model_selftest/run.log; exit 1; fi
+
+# LONG RUNS
+# "make accuracy" sends about 10^6 bits through the engine. It is not part of
+# "make test".

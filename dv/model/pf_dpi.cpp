@@ -1,0 +1,59 @@
+#include <memory>
+
+#include "pf_context.h"
+#include "svdpi.h"
+
+namespace {
+
+pf::Params g_params;
+std::vector<std::unique_ptr<pf::Context>> g_contexts;
+
+pf::Context& context(int ctx) {
+  if (ctx >= static_cast<int>(g_contexts.size())) g_contexts.resize(ctx + 1);
+  if (!g_contexts[ctx]) g_contexts[ctx].reset(new pf::Context(g_params));
+  return *g_contexts[ctx];
+}
+
+}  // namespace
+
+extern "C" void pf_model_setup(int syms, int taps, int phases) {
+  g_params.syms = syms;
+  g_params.taps = taps;
+  g_params.phases = phases;
+  g_contexts.clear();
+}
+
+// Next sequence number the context expects, or -1 before its first restart block
+extern "C" int pf_model_next_seq(int ctx) {
+  const pf::Context& c = context(ctx);
+  return c.started() ? static_cast<int>(c.next_seq()) : -1;
+}
+
+// Returns the lock bit and fills the packed LLR fields and their count
+extern "C" int pf_model_block(int ctx, int restart, int seq, int cfg0, int cfg1, int cfg2, int cfg3,
+                              const svBitVecVal* tdata, svBitVecVal* llr, int* count) {
+  pf::Context& c = context(ctx);
+  if (restart) c.restart(seq);
+  const pf::Config cfg = pf::Config::decode(cfg0, cfg1, cfg2, cfg3);
+  c.process(cfg, seq, pf::Context::unpack(g_params, tdata));
+
+  const int words = (40 * g_params.syms + 31) / 32;
+  for (int w = 0; w < words; ++w) llr[w] = 0;
+  for (int b = 0; b < 40 * g_params.syms; ++b)
+    if (c.demap().bit(b)) llr[b / 32] |= 1u << (b % 32);
+  *count = c.demap().count();
+  return c.pilot().locked() ? 1 : 0;
+}
+
+// Internal state for reports: 0 locked, 1 swapped, 2 periods ended, 3 slips, 4 pilot position
+extern "C" int pf_model_probe(int ctx, int item) {
+  const pf::Context& c = context(ctx);
+  switch (item) {
+    case 0: return c.pilot().locked();
+    case 1: return c.pilot().swapped();
+    case 2: return c.adapt().periods_ended();
+    case 3: return c.pilot().slip_events();
+    case 4: return c.pilot().pilot_position();
+    default: return 0;
+  }
+}

@@ -1,0 +1,32 @@
+#ifndef PF_FOE_H
+#define PF_FOE_H
+
+#include "pf_arith.h"
+
+namespace pf {
+
+// Fourth-power frequency estimate, CORDIC and phase ramp
+class Foe {
+ public:
+  explicit Foe(const Params& params);
+
+  void restart();
+  // Returns the derotated symbols z and fills the lane phases phi[k]
+  SymBlock process(const Config& cfg, const SymBlock& y, std::vector<int64_t>& phi);
+
+  static int64_t cordic(int64_t x, int64_t y);  // signed 16-bit angle
+
+  const Cplx& average() const { return average_; }
+  int64_t frequency() const { return frequency_; }
+
+ private:
+  Params params_;
+  Cplx average_;
+  int64_t phase_ = 0;
+  int64_t frequency_ = 0;
+  Cplx last_[2];
+};
+
+}  // namespace pf
+
+#endif

@@ -1,0 +1,60 @@
+module pf_tb_port_checks #(
+    parameter int unsigned CONTEXTS = 8,
+    parameter int unsigned CTX_W = 3,
+    parameter int unsigned OUT_W = 1280,
+    parameter int unsigned TUSER_W = 35,
+    parameter int unsigned RELEASE_CYCLES = 8  // synchronizer depth allowance
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic s_axis_tready_o,
+    input logic m_axis_tvalid_o,
+    input logic [OUT_W-1:0] m_axis_tdata_o,
+    input logic [CTX_W-1:0] m_axis_tdest_o,
+    input logic [TUSER_W-1:0] m_axis_tuser_o,
+    input logic [31:0] prdata_o,
+    input logic pready_o,
+    input logic pslverr_o,
+    input logic irq_o
+);
+
+  // RESET HISTORY
+  int unsigned low_cycles = 0;
+  int unsigned high_cycles = 0;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      high_cycles <= 0;
+      if (low_cycles < 1000) low_cycles <= low_cycles + 1;
+    end else begin
+      low_cycles <= 0;
+      if (high_cycles < 1000) high_cycles <= high_cycles + 1;
+    end
+  end
+
+  // The first edge after rst_ni falls may still see the old outputs, so the check starts two cycles in.
+  in_reset_quiet : assert property (@(posedge clk_i) (!rst_ni && low_cycles >= 2)
+      |-> (!s_axis_tready_o && !m_axis_tvalid_o && !pready_o))
+    else $error("pf_tb: outputs active while rst_ni is low");
+
+  tready_high : assert property (@(posedge clk_i) (rst_ni && high_cycles >= RELEASE_CYCLES)
+      |-> s_axis_tready_o)
+    else $error("pf_tb: s_axis_tready_o low out of reset");
+
+  tready_stays : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $past(s_axis_tready_o) && $past(rst_ni) |-> s_axis_tready_o)
+    else $error("pf_tb: s_axis_tready_o fell out of reset");
+
+  pready_with_tready : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pready_o == s_axis_tready_o)
+    else $error("pf_tb: pready_o and s_axis_tready_o differ out of reset");
+
+  // NO X OUT OF RESET
+  outputs_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s_axis_tready_o |-> !$isunknown({m_axis_tvalid_o, pready_o, pslverr_o, prdata_o, irq_o}))
+    else $error("pf_tb: X on a control output out of reset");
+
+  beat_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axis_tvalid_o |-> !$isunknown({m_axis_tdata_o, m_axis_tdest_o, m_axis_tuser_o}))
+    else $error("pf_tb: X on an egress beat");
+
+endmodule

@@ -1,0 +1,796 @@
+// TEST SETUP
+string vectors = "";
+localparam longint REACQUIRE_SYMBOLS = 65536;
+
+task automatic start_test();
+  global_reset();
+  expect_read(REG_ID, ID_VALUE);
+  expect_read(REG_BUILD0, {8'(PHASES), 8'(TAPS), 8'(CONTEXTS), 8'(P)});
+endtask
+
+function automatic cfg_t random_cfg(int groups);
+  cfg_t cfg = cfg_default();
+  cfg.groups = groups;
+  cfg.pilot_period = 64;
+  cfg.cma_periods = 8;
+  return cfg;
+endfunction
+
+// Symbols of the first slip-free stretch that still show errors once locked
+function automatic int errors_between(longint from, longint to);
+  int total = 0;
+  foreach (sym_errors[m]) if (m >= from && m < to) total += sym_errors[m];
+  return total;
+endfunction
+
+task automatic run_vectors(cfg_t cfg, int slots);
+  if (vectors == "") $fatal(1, "pf_tb: %s needs +vectors=PREFIX", test_name);
+  load_vectors(vectors);
+  commit(0, cfg);
+  analyze = 1'b1;
+  file_seq0 = in_seq[0];
+  channel_start(0, slots, file_blocks.size(), SOURCE_FILE);
+endtask
+
+task automatic report_lock(int period);
+  if (lock_symbol < 0) $fatal(1, "pf_tb: %s never locked", test_name);
+  $display("pf_tb: %s locked after %0d symbols (%0d frames of %0d)", test_name, lock_symbol,
+           lock_symbol / period, period);
+  if (lock_symbol > REACQUIRE_SYMBOLS)
+    $fatal(1, "pf_tb: %s locked after more than %0d symbols", test_name, REACQUIRE_SYMBOLS);
+  if (misaligned != 0) $fatal(1, "pf_tb: %s removed the wrong lanes in %0d locked beats", test_name, misaligned);
+endtask
+
+// SHARE
+task automatic test_share(int slots);
+  cfg_t cfg = random_cfg(slots / 4);
+  if (slots == 16) begin
+    cfg.mu_cma = 10;
+    cfg.mu_dd = 12;
+  end
+  commit(0, cfg);
+  channel_start(0, slots, 600, SOURCE_RANDOM);
+  drain_and_account();
+endtask
+
+// PILOTS
+task automatic test_pilots(int period);
+  cfg_t cfg = cfg_default();
+  cfg.groups = 8;
+  cfg.pilot_period = period;
+  run_vectors(cfg, 32);
+  drain_and_account();
+  if (period == 0) begin
+    if (lock_symbol >= 0) $fatal(1, "pf_tb: %s locked with pilots off", test_name);
+    return;
+  end
+  report_lock(period);
+  if (errors_between(0, 1 << 30) != 0)
+    $fatal(1, "pf_tb: %s has %0d bit errors after lock", test_name, errors_between(0, 1 << 30));
+endtask
+
+task automatic test_accuracy();
+  longint bits;
+  cfg_t cfg = cfg_default();
+  cfg.groups = 8;
+  cfg.pilot_period = 40;
+  run_vectors(cfg, 32);
+  drain_and_account();
+  report_lock(40);
+  bits = longint'(locked_beats) * 4 * P;
+  $display("pf_tb: %s %0d bit errors in about %0d bits after lock", test_name,
+           errors_between(0, 1 << 30), bits);
+endtask
+
+task automatic test_slips();
+  int period = 40;
+  int slips[$] = '{3001, 6000};  // the second lands on a pilot
+  logic [31:0] value;
+  cfg_t cfg = cfg_default();
+  cfg.groups = 8;
+  cfg.pilot_period = period;
+  run_vectors(cfg, 32);
+  drain_and_account();
+  report_lock(period);
+  for (int i = 0; i < slips.size(); i++) begin
+    longint from = slips[i] + 2 * period + 2;
+    longint to = (i + 1 < slips.size()) ? slips[i+1] : bits_x.size();
+    int errors = errors_between(from, to);
+    $display("pf_tb: slip at symbol %0d: %0d bit errors before symbol %0d, %0d after", slips[i],
+             errors_between(slips[i], from), from, errors);
+    if (errors != 0) $fatal(1, "pf_tb: slip at symbol %0d not corrected within two pilot periods", slips[i]);
+  end
+  if (errors_between(lock_symbol, slips[0]) != 0) $fatal(1, "pf_tb: bit errors before the first slip");
+  apb_read(ctx_addr(0, OFS_CNT_SLIP), value);
+  if (value[15:0] < 16'(slips.size())) $fatal(1, "pf_tb: CNT_SLIP %0d, expected at least %0d", value[15:0], slips.size());
+endtask
+
+task automatic test_saturation();
+  cfg_t cfg = cfg_default();
+  cfg.groups = 4;
+  cfg.pilot_period = 40;
+  run_vectors(cfg, 16);
+  while (!channels_idle()) wait_cycles(16);
+  analyze = 1'b0;
+  channel_start(0, 16, 200, SOURCE_FULL_SCALE);
+  drain_and_account();
+endtask
+
+// BACKPRESSURE
+task automatic test_backpressure(bit long_stall);
+  cfg_t cfg = random_cfg(long_stall ? 1 : 2);
+  commit(0, cfg);
+  if (long_stall) begin
+    sink_mode[0] = SINK_STALL;
+    sink_stall_from[0] = cycle + 1000;
+    sink_stall_to[0] = cycle + 21000;
+    channel_start(0, 4, 2900, SOURCE_RANDOM);
+  end else begin
+    sink_mode[0] = SINK_RANDOM;
+    sink_percent[0] = 30;
+    channel_start(0, 8, 800, SOURCE_RANDOM);
+  end
+  drain_and_account(1'b1);
+  if (sb_missing[0] == 0) $fatal(1, "pf_tb: %s overflowed no block", test_name);
+  $display("pf_tb: %s dropped %0d blocks at egress", test_name, sb_missing[0]);
+endtask
+
+// RESETS AND COMMITS
+task automatic test_global_reset();
+  logic [31:0] value;
+  commit(0, random_cfg(4));
+  channel_start(0, 16, 400, SOURCE_RANDOM);
+  wait_cycles(700);
+
+  // The reset lands in the middle of the traffic, then a beat and an APB write go out in the
+  // first cycle that TREADY is high again.
+  rst_ni = 1'b0;
+  history_reset();
+  scoreboard_reset();
+  wait_cycles(6);
+  @(negedge clk_i);
+  rst_ni = 1'b1;
+  do begin
+    @(posedge clk_i);
+    #2;
+  end while (!s_axis_tready_o);
+  s_axis_tvalid_i = 1'b1;
+  s_axis_tdest_i = '0;
+  s_axis_tdata_i = '0;
+  psel_i = 1'b1;
+  penable_i = 1'b0;
+  pwrite_i = 1'b1;
+  paddr_i = REG_GLOBAL_IRQ_MASK;
+  pwdata_i = 32'h1;
+  pstrb_i = 4'hF;
+  @(negedge clk_i);
+  if (!s_axis_tready_o) $fatal(1, "pf_tb: beat in the first cycle out of reset not taken");
+  @(posedge clk_i);
+  #2;
+  penable_i = 1'b1;
+  @(negedge clk_i);
+  if (!pready_o || pslverr_o) $fatal(1, "pf_tb: APB write in the first cycle out of reset not taken");
+  @(posedge clk_i);
+  #2;
+  psel_i = 1'b0;
+  penable_i = 1'b0;
+  expect_read(REG_GLOBAL_IRQ_MASK, 32'h1);
+  apb_read(ctx_addr(0, OFS_CNT_DROP), value);
+  if (value[15:0] != 16'd1) $fatal(1, "pf_tb: CNT_DROP %0d after the first beat, expected 1", value[15:0]);
+  apb_write(REG_GLOBAL_IRQ_MASK, 32'h0);
+
+  commit(0, random_cfg(4));
+  channel_start(0, 16, 300, SOURCE_RANDOM);
+  drain_and_account();
+endtask
+
+// The context's groups move through the round as another context takes groups ahead of it
+task automatic test_mid_traffic(bit by_soft_reset);
+  int filler[3] = '{0, 3, 6};
+  foreach (filler[phase]) begin
+    cfg_t cfg = random_cfg(2);
+    if (phase > 0) start_test();
+    if (filler[phase] > 0) commit(1, random_cfg(filler[phase]));
+    commit(0, cfg);
+    channel_start(0, 8, 700, SOURCE_RANDOM);
+    for (int i = 0; i < 5; i++) begin
+      wait_cycles(150 + 7 * i + 5 * phase);
+      if (by_soft_reset) begin
+        soft_reset(0);
+      end else begin
+        cfg.pilot_period = (i % 2 == 0) ? 0 : 64;
+        if (i == 3) begin
+          ch_slots[0] = 4;  // keep to the contract of the smaller share
+          cfg.groups = 1;
+        end
+        commit(0, cfg);
+      end
+    end
+    drain_and_account(by_soft_reset);
+  end
+endtask
+
+task automatic test_keep_format();
+  cfg_t cfg = cfg_default();
+  cfg.groups = 2;
+  cfg.pilot_period = 40;
+  run_vectors(cfg, 8);
+  wait_cycles(1500);
+  if (!sb_lock[0]) $fatal(1, "pf_tb: %s not locked before the commit", test_name);
+  cfg.llr_scale = 40;
+  commit(0, cfg);
+  wait_cycles(101);
+  cfg.mu_dd = 12;
+  cfg.llr_width4 = 1;
+  commit(0, cfg);
+  drain_and_account();
+  if (!sb_lock[0]) $fatal(1, "pf_tb: %s lost lock after a non-restarting commit", test_name);
+endtask
+
+task automatic test_llr(bit width4);
+  cfg_t cfg = random_cfg(2);
+  cfg.llr_width4 = width4;
+  cfg.llr_scale = 200;
+  commit(0, cfg);
+  channel_start(0, 8, 300, SOURCE_RANDOM);
+  drain_and_account();
+  cfg.llr_scale = 3;
+  commit(0, cfg);
+  channel_start(0, 8, 100, SOURCE_RANDOM);
+  drain_and_account();
+endtask
+
+// ISOLATION
+task automatic isolation_pass(int stalled);
+  for (int c = 0; c < 8; c++) commit(c, random_cfg(1));
+  if (stalled >= 0) begin
+    sink_mode[stalled] = SINK_STALL;
+    sink_stall_from[stalled] = cycle + 500;
+    sink_stall_to[stalled] = cycle + 20500;
+  end
+  for (int c = 0; c < 8; c++) channel_start(c, 4, 2700, SOURCE_RANDOM, 1);
+  drain_and_account(stalled >= 0);
+endtask
+
+// The stalled context is a variable, so builds with fewer contexts still elaborate
+task automatic test_isolation();
+  int stalled = 3;
+  if (CONTEXTS < 8) $fatal(1, "pf_tb: %s needs eight contexts", test_name);
+  record_pass = 1'b1;
+  isolation_pass(-1);
+  record_pass = 1'b0;
+  start_test();
+  compare_pass = 1'b1;
+  isolation_pass(stalled);
+  if (sb_missing[stalled] == 0) $fatal(1, "pf_tb: the stalled context dropped nothing");
+  for (int c = 0; c < 8; c++)
+    if (c != stalled && sb_per_ctx[c] == 0) $fatal(1, "pf_tb: context %0d sent nothing", c);
+endtask
+
+// ERROR PATHS
+task automatic test_bad_tdest();
+  logic [31:0] value;
+  commit(0, random_cfg(2));
+  channel_start(0, 8, 200, SOURCE_RANDOM);
+  wait_cycles(100);
+  apb_write(REG_GLOBAL_IRQ_MASK, 32'h1);
+  apb_write(ctx_addr(1, OFS_IRQ_MASK), 32'h1);
+  if ((1 << CTX_W) > CONTEXTS) begin
+    for (int d = CONTEXTS; d < (1 << CTX_W); d++) begin
+      bad_beat_dest = d;
+      bad_beat_request = 1'b1;
+      wait_cycles(3);
+    end
+    expect_read(REG_GLOBAL_STATUS, 32'h1, 32'h1);
+    if (!irq_o) $fatal(1, "pf_tb: irq_o low with GLOBAL_STATUS[0] enabled");
+    expect_read(REG_IRQ_PENDING, 32'h8000_0000, 32'h8000_0000);
+    expect_read(REG_BAD_TDEST_COUNT, 32'((1 << CTX_W) - CONTEXTS), 32'hFFFF);
+    apb_write(REG_BAD_TDEST_COUNT, 32'h0);
+    expect_read(REG_BAD_TDEST_COUNT, 32'h0, 32'hFFFF);
+    apb_write(REG_GLOBAL_STATUS, 32'h1);
+    expect_read(REG_GLOBAL_STATUS, 32'h0, 32'h1);
+  end else begin
+    $display("pf_tb: every TDEST names a context in this build, only the no-group drop is checked");
+  end
+
+  // A context without groups drops its beats
+  bad_beat_dest = 1;
+  bad_beat_request = 1'b1;
+  wait_cycles(3);
+  expect_read(ctx_addr(1, OFS_STATUS), 32'h1, 32'h1);
+  if (!irq_o) $fatal(1, "pf_tb: irq_o low with STATUS[0] of context 1 enabled");
+  expect_read(REG_IRQ_PENDING, 32'h2, 32'h2);
+  apb_write(ctx_addr(1, OFS_STATUS), 32'h1);
+  apb_write(REG_GLOBAL_IRQ_MASK, 32'h0);
+  wait_cycles(2);
+  if (irq_o) $fatal(1, "pf_tb: irq_o high after the status bits were cleared");
+  if (in_bad_tdest != (1 << CTX_W) - CONTEXTS) $fatal(1, "pf_tb: bad beats not sent");
+  drain_and_account();
+endtask
+
+task automatic test_apb_unmapped();
+  logic [31:0] value;
+  logic [11:0] unmapped[$] = '{12'h02C, 12'h030, 12'h0FC, 12'h04C + CTX_BASE, 12'h07C + CTX_BASE};
+  if (CONTEXTS < 16) unmapped.push_back(ctx_addr(CONTEXTS, OFS_CFG0));
+  unmapped.push_back(12'hFFC);
+
+  // RESET VALUES
+  expect_read(REG_BUILD1, 32'h0024_2444, 32'h00FF_FFFF);
+  for (int c = 0; c < CONTEXTS; c++)
+    for (int i = 0; i < 4; i++) begin
+      expect_read(ctx_addr(c, OFS_CFG0 + 12'(4 * i)), cfg_reset(i));
+      expect_read(ctx_addr(c, OFS_ACT_CFG0 + 12'(4 * i)), cfg_reset(i));
+    end
+
+  // UNMAPPED ACCESSES
+  foreach (unmapped[i]) begin
+    apb_write(unmapped[i], 32'hFFFF_FFFF, 4'hF, 1'b1);
+    apb_read(unmapped[i], value, 1'b1);
+    if (value != 0) $fatal(1, "pf_tb: unmapped read 0x%03h returned 0x%08h", unmapped[i], value);
+  end
+  for (int c = 0; c < CONTEXTS; c++) expect_read(ctx_addr(c, OFS_CFG0), cfg_reset(0));
+  expect_read(REG_GLOBAL_IRQ_MASK, 32'h0);
+
+  // STROBES, RESERVED BITS, READ-ONLY REGISTERS
+  apb_write(ctx_addr(0, OFS_CFG0 + 12'hC), 32'hFFFF_FF0B, 4'h1);
+  expect_read(ctx_addr(0, OFS_CFG0 + 12'hC), 32'h0000_000B);
+  apb_write(ctx_addr(0, OFS_CFG0 + 12'h8), 32'hFFFF_FFFF, 4'h2);
+  expect_read(ctx_addr(0, OFS_CFG0 + 12'h8), 32'h0080_FF80);
+  apb_write(ctx_addr(0, OFS_CFG0), 32'hFFFF_FFFF);
+  expect_read(ctx_addr(0, OFS_CFG0), 32'hFF11_FFF3);
+  apb_write(ctx_addr(0, OFS_CFG0 + 12'h4), 32'hFFFF_FFFF);
+  expect_read(ctx_addr(0, OFS_CFG0 + 12'h4), 32'h0FFF_FDF7);
+  apb_write(REG_ID, 32'h0);
+  expect_read(REG_ID, ID_VALUE);
+  apb_write(ctx_addr(0, OFS_ACT_CFG0), 32'h0);
+  expect_read(ctx_addr(0, OFS_ACT_CFG0), cfg_reset(0));
+
+  // ILLEGAL COMMIT
+  begin
+    cfg_t cfg = cfg_default();
+    cfg.groups = 2;
+    cfg.upd_log2 = 7;
+    commit(0, cfg, 1'b1);
+    cfg.upd_log2 = 1;  // 2 * PENDING < 8 * groups
+    commit(0, cfg, 1'b1);
+    cfg.upd_log2 = 2;
+    cfg.pilot_period = 20;
+    commit(0, cfg, 1'b1);
+    cfg.pilot_period = 40;
+    commit(0, cfg);
+  end
+endtask
+
+// CHANNEL ANALYSIS OF THE OWN SOURCE
+// Context 0's random source records its symbols and pilots, so analyze_beat can check it as it
+// checks a vector file.
+task automatic truth_start();
+  bits_x.delete();
+  bits_y.delete();
+  bits_pilot.delete();
+  sym_errors.delete();
+  ch_truth = 1'b1;
+  analyze = 1'b1;
+  file_seq0 = in_seq[0];
+  lock_symbol = -1;
+  relock_symbol = -1;
+  locked_beats = 0;
+  misaligned = 0;
+endtask
+
+task automatic wait_lock(int ctx, bit locked, int limit);
+  int waited = 0;
+  while (sb_lock[ctx] != locked) begin
+    wait_cycles(16);
+    waited += 16;
+    if (waited > limit)
+      $fatal(1, "pf_tb: %s context %0d lock %0d not seen within %0d cycles", test_name, ctx, locked, limit);
+  end
+endtask
+
+task automatic wait_live(int ctx, int bit_index, bit value, int limit);
+  logic [31:0] live;
+  int waited = 0;
+  do begin
+    apb_read(ctx_addr(ctx, OFS_LIVE), live);
+    if (live[bit_index] == value) return;
+    wait_cycles(16);
+    waited += 19;
+  end while (waited < limit);
+  $fatal(1, "pf_tb: %s context %0d LIVE[%0d] not %0d within %0d cycles", test_name, ctx, bit_index,
+         value, limit);
+endtask
+
+task automatic expect_counter(int ctx, logic [11:0] offset, string name, int expected);
+  logic [31:0] value;
+  apb_read(ctx_addr(ctx, offset), value);
+  if (int'(value[15:0]) != expected)
+    $fatal(1, "pf_tb: %s context %0d %s %0d, expected %0d", test_name, ctx, name, value[15:0], expected);
+endtask
+
+function automatic int group_owner(logic [31:0] owners, int group);
+  return int'(owners[4*group+:4]);
+endfunction
+
+// POLARIZATION SWAP
+task automatic test_pol_swap();
+  logic [31:0] live;
+  bit live_checked = 1'b0;
+  cfg_t cfg = cfg_default();
+  cfg.groups = 8;
+  cfg.pilot_period = 40;
+  run_vectors(cfg, 32);
+  while (!channels_idle()) begin
+    wait_cycles(32);
+    if (sb_lock[0] && !live_checked) begin
+      apb_read(ctx_addr(0, OFS_LIVE), live);
+      if (live[2:1] != 2'b11) $fatal(1, "pf_tb: %s LIVE[2:1] %b once locked, expected 11", test_name, live[2:1]);
+      live_checked = 1'b1;
+    end
+  end
+  drain_and_account();
+  report_lock(40);
+  if (!live_checked) $fatal(1, "pf_tb: %s LIVE not read while locked", test_name);
+  if (pf_model_probe(0, 1) != 1) $fatal(1, "pf_tb: %s model found no swap", test_name);
+  if (locked_beats == 0) $fatal(1, "pf_tb: %s checked no locked beat", test_name);
+  if (errors_between(0, 1 << 30) != 0)
+    $fatal(1, "pf_tb: %s has %0d bit errors after lock", test_name, errors_between(0, 1 << 30));
+endtask
+
+// RELOCK
+// The pilots move to a new period and phase after a restarting commit, and later to another phase
+// behind a stretch of noise that breaks the lock.
+task automatic test_relock();
+  logic [31:0] value;
+  int budget = 40000;
+  cfg_t cfg = random_cfg(1);
+  cfg.pilot_period = 40;
+  cfg.foe_en = 0;
+  commit(0, cfg);
+  truth_start();
+  channel_start(0, 4, 1 << 20, SOURCE_RANDOM);
+  ch_pilot_offset[0] = 13;
+  wait_lock(0, 1'b1, budget);
+  $display("pf_tb: %s locked on period 40 after %0d symbols", test_name, sb_lock_symbols[0]);
+  if (misaligned != 0) $fatal(1, "pf_tb: %s removed the wrong lanes in %0d beats", test_name, misaligned);
+
+  // NEW PERIOD AND PHASE
+  cfg.pilot_period = 48;
+  commit(0, cfg);
+  ch_pilot[0] = 48;
+  ch_pilot_offset[0] = ch_symbol[0] + 29;
+  wait_cycles(200);
+  if (sb_lock[0]) $fatal(1, "pf_tb: %s still locked after the restarting commit", test_name);
+  wait_lock(0, 1'b1, budget);
+  $display("pf_tb: %s relocked on period 48 after %0d symbols", test_name, sb_lock_symbols[0]);
+  if (misaligned != 0) $fatal(1, "pf_tb: %s removed the wrong lanes after the relock", test_name);
+  wait_cycles(800);
+  if (errors_between(relock_symbol, 1 << 30) != 0)
+    $fatal(1, "pf_tb: %s has %0d bit errors after the relock", test_name, errors_between(relock_symbol, 1 << 30));
+
+  // LOSS AND A NEW HUNT
+  ch_source[0] = SOURCE_FULL_SCALE;
+  wait_lock(0, 1'b0, budget);
+  wait_cycles(400);
+  ch_source[0] = SOURCE_RANDOM;
+  ch_pilot_offset[0] = ch_symbol[0] + 7;
+  misaligned = 0;
+  wait_lock(0, 1'b1, budget);
+  $display("pf_tb: %s relocked after the loss at symbol %0d", test_name, relock_symbol);
+  wait_cycles(800);
+  ch_left[0] = 0;
+  drain_and_account();
+  if (misaligned != 0) $fatal(1, "pf_tb: %s removed the wrong lanes after the new hunt", test_name);
+  if (errors_between(relock_symbol, 1 << 30) != 0)
+    $fatal(1, "pf_tb: %s has %0d bit errors after the new hunt", test_name, errors_between(relock_symbol, 1 << 30));
+  if (sb_lock_lost[0] == 0) $fatal(1, "pf_tb: %s lost no lock", test_name);
+  apb_read(ctx_addr(0, OFS_CNT_LOSS), value);
+  if (int'(value[15:0]) != sb_lock_lost[0])
+    $fatal(1, "pf_tb: %s CNT_LOSS %0d, %0d losses seen at egress", test_name, value[15:0], sb_lock_lost[0]);
+  expect_read(ctx_addr(0, OFS_STATUS), 32'h30, 32'h30);
+endtask
+
+task automatic test_reacquire();
+  longint first;
+  cfg_t cfg = random_cfg(1);
+  cfg.pilot_period = 40;
+  commit(0, cfg);
+  channel_start(0, 4, 1 << 20, SOURCE_RANDOM);
+  wait_lock(0, 1'b1, 20000);
+  first = sb_lock_symbols[0];
+  cfg.groups = 2;
+  commit(0, cfg);
+  wait_cycles(200);
+  if (sb_lock[0]) $fatal(1, "pf_tb: %s still locked after the restarting commit", test_name);
+  wait_lock(0, 1'b1, int'(REACQUIRE_SYMBOLS / P) * 8);
+  ch_left[0] = 0;
+  drain_and_account();
+  $display("pf_tb: %s first lock after %0d symbols, relock after %0d symbols", test_name, first,
+           sb_lock_symbols[0]);
+  if (sb_lock_symbols[0] > REACQUIRE_SYMBOLS)
+    $fatal(1, "pf_tb: %s relock took more than %0d symbols", test_name, REACQUIRE_SYMBOLS);
+endtask
+
+// DRAIN
+// Context 0 drains with blocks queued behind a stalled sink, and its group stays reserved until
+// they have left.
+task automatic test_drain_disabled();
+  logic [31:0] value;
+  cfg_t cfg;
+  int delivered;
+  if (CONTEXTS < 8) $fatal(1, "pf_tb: %s needs eight contexts", test_name);
+  for (int c = 0; c < 8; c++) commit(c, random_cfg(1));
+  for (int c = 0; c < 8; c++) channel_start(c, 4, 400, SOURCE_RANDOM, 1);
+  wait_cycles(400);
+
+  // FILL THE QUEUE
+  sink_mode[0] = SINK_NEVER;
+  ch_left[0] = 2;
+  wait_cycles(200);
+  delivered = sb_per_ctx[0];
+
+  // DRAIN AND REJECT
+  cfg = active_cfg[0];
+  cfg.groups = 0;
+  commit(0, cfg);
+  apb_read(ctx_addr(0, OFS_LIVE), value);
+  if (!value[0]) $fatal(1, "pf_tb: %s context 0 not draining with its queue full", test_name);
+  apb_read(REG_GROUP_STATE, value);
+  if (!value[8]) $fatal(1, "pf_tb: %s group 0 not reserved while draining (GROUP_STATE 0x%08h)", test_name, value);
+  cfg = active_cfg[1];
+  cfg.groups = 2;
+  commit(1, cfg, 1'b1);
+  apb_read(ctx_addr(0, OFS_LIVE), value);
+  if (!value[0]) $fatal(1, "pf_tb: %s context 0 stopped draining before its sink was ready", test_name);
+  if (sb_per_ctx[0] != delivered) $fatal(1, "pf_tb: %s context 0 delivered with its sink stalled", test_name);
+
+  // RELEASE
+  sink_mode[0] = SINK_ALWAYS;
+  wait_live(0, 0, 1'b0, 2000);
+  if (sb_next[0] != in_seq[0]) $fatal(1, "pf_tb: %s drain ended before the queue was delivered", test_name);
+  if (sb_per_ctx[0] == delivered) $fatal(1, "pf_tb: %s context 0 held no block", test_name);
+  wait_cycles(ROUND_SLOTS);
+  apb_read(REG_GROUP_STATE, value);
+  if (value[0] || value[8]) $fatal(1, "pf_tb: %s group 0 not released (GROUP_STATE 0x%08h)", test_name, value);
+  commit(1, cfg);
+  apb_read(REG_GROUP_OWNER, value);
+  if (group_owner(value, 0) != 1 || group_owner(value, 1) != 1)
+    $fatal(1, "pf_tb: %s context 1 does not own groups 0 and 1 (GROUP_OWNER 0x%08h)", test_name, value);
+
+  drain_and_account(1'b1);
+  $display("pf_tb: %s context 0 delivered %0d queued blocks after its commit", test_name,
+           sb_per_ctx[0] - delivered);
+  for (int c = 1; c < 8; c++) begin
+    if (sb_missing[c] != 0) mismatch(c, in_seq[c], "missing beats", 0, 0, sb_missing[c]);
+    expect_counter(c, OFS_CNT_DROP, "CNT_DROP", 0);
+  end
+endtask
+
+// SHARES
+task automatic test_share_4_28();
+  logic [31:0] value;
+  commit(0, random_cfg(1));
+  commit(1, random_cfg(7));
+  sink_mode[0] = SINK_TOGGLE;
+  sink_period[0] = 1;
+  channel_start(0, 4, 1 << 20, SOURCE_RANDOM);
+  channel_start(1, 28, 1 << 20, SOURCE_RANDOM);
+  for (int period = 1; period <= 8; period++) begin
+    sink_period[0] = period;
+    wait_cycles(640);
+  end
+  ch_left[0] = 0;
+  ch_left[1] = 0;
+  drain_and_account(1'b1);
+  expect_counter(1, OFS_CNT_OVERFLOW, "CNT_OVERFLOW", 0);
+  if (sb_missing[1] != 0) mismatch(1, in_seq[1], "missing beats", 0, 0, sb_missing[1]);
+  for (int c = 0; c < 2; c++) expect_counter(c, OFS_CNT_DROP, "CNT_DROP", 0);
+  $display("pf_tb: %s checked %0d and %0d beats, context 0 dropped %0d at egress", test_name,
+           sb_per_ctx[0], sb_per_ctx[1], sb_missing[0]);
+endtask
+
+// Context 0 sends its beats in back-to-back pairs, the largest burst the arrival contract allows.
+// The pass repeats with the pairs at other offsets from the calendar.
+task automatic test_share_change(int phase);
+  int donor = 7;
+  cfg_t cfg;
+  if (CONTEXTS < 8) $fatal(1, "pf_tb: %s needs eight contexts", test_name);
+  for (int c = 0; c < 8; c++) commit(c, random_cfg(1));
+  for (int c = 0; c < 8; c++) channel_start(c, 4, 1 << 20, SOURCE_RANDOM, 1);
+  ch_pairs[0] = 1'b1;
+  ch_credit[0] = 4 * phase;  // pairs start phase cycles later
+  wait_cycles(400);
+
+  // CONTEXT 7 GIVES UP ITS GROUP
+  ch_left[donor] = 0;
+  wait_cycles(100);
+  cfg = active_cfg[donor];
+  cfg.groups = 0;
+  commit(donor, cfg);
+  wait_live(donor, 0, 1'b0, 1000);
+  wait_cycles(ROUND_SLOTS);
+
+  // GROW
+  cfg = active_cfg[0];
+  cfg.groups = 2;
+  commit(0, cfg);
+  ch_slots[0] = 8;
+  expect_read(REG_GROUP_OWNER, 32'h0000_0000, 32'hF000_0000);
+  expect_read(REG_GROUP_STATE, 32'h0000_00FF, 32'h0000_FFFF);
+  wait_cycles(1000);
+
+  // SHRINK
+  // The rate falls a round before the request, so the beats already sent keep to the smaller share.
+  ch_slots[0] = 4;
+  wait_cycles(2 * ROUND_SLOTS);
+  cfg.groups = 1;
+  commit(0, cfg);
+  wait_cycles(600);
+
+  for (int c = 0; c < 7; c++) ch_left[c] = 0;
+  drain_and_account();
+  for (int c = 0; c < 8; c++) expect_counter(c, OFS_CNT_DROP, "CNT_DROP", 0);
+endtask
+
+task automatic test_share_change_isolation();
+  int phases[4] = '{0, 3, 5, 7};
+  foreach (phases[i]) begin
+    if (i > 0) start_test();
+    test_share_change(phases[i]);
+  end
+endtask
+
+// FIRST CYCLE AFTER RESET
+// The reset is released at several offsets from the clock edge, once after a pulse that sees no
+// edge, and the APB access has either its setup or its access phase in the first cycle with
+// TREADY high. Drives change 2 time units after the edge, after the channel thread clears TVALID.
+longint release_cycles = -1;
+
+task automatic next_edge();
+  @(posedge clk_i);
+  #2;
+endtask
+
+task automatic first_cycle_pass(int variant);
+  logic [31:0] value;
+  int release_offset[4] = '{5, 1, 8, 5};  // after the edge, or after the pulse start for variant 2
+  bit traffic = variant != 1;
+  bit read_id = variant == 2;
+  int waited = 0;
+  longint released;
+
+  if (traffic) begin
+    commit(0, random_cfg(2));
+    channel_start(0, 8, 1 << 20, SOURCE_RANDOM);
+    wait_cycles(300 + 3 * variant);
+  end
+
+  // RESET
+  @(posedge clk_i);
+  #1;
+  rst_ni = 1'b0;
+  history_reset();
+  scoreboard_reset();
+  if (variant != 2) begin
+    wait_cycles(6);
+    @(posedge clk_i);
+  end
+  repeat (release_offset[variant]) #1;
+  rst_ni = 1'b1;
+  released = cycle;
+
+  if (variant == 3) begin
+    // ACCESS PHASE IN THE FIRST CYCLE
+    // The setup phase goes out in the last cycle of the synchronizer, measured by variant 0.
+    if (release_cycles < 1) $fatal(1, "pf_tb: %s synchronizer depth not measured", test_name);
+    while (cycle - released < release_cycles - 1) next_edge();
+    if (s_axis_tready_o) $fatal(1, "pf_tb: %s reset released earlier than on the measured pass", test_name);
+    psel_i = 1'b1;
+    penable_i = 1'b0;
+    pwrite_i = 1'b1;
+    paddr_i = REG_GLOBAL_IRQ_MASK;
+    pwdata_i = 32'h1;
+    pstrb_i = 4'hF;
+    next_edge();
+    if (!s_axis_tready_o) $fatal(1, "pf_tb: %s reset released later than on the measured pass", test_name);
+    penable_i = 1'b1;
+  end else begin
+    // SETUP PHASE IN THE FIRST CYCLE
+    while (!s_axis_tready_o) begin
+      next_edge();
+      if (++waited > 64) $fatal(1, "pf_tb: %s TREADY low 64 cycles after reset", test_name);
+    end
+    if (variant == 0) release_cycles = cycle - released;
+    psel_i = 1'b1;
+    penable_i = 1'b0;
+    pwrite_i = !read_id;
+    paddr_i = read_id ? REG_ID : REG_GLOBAL_IRQ_MASK;
+    pwdata_i = 32'h1;
+    pstrb_i = 4'hF;
+  end
+  s_axis_tvalid_i = 1'b1;
+  s_axis_tdest_i = '0;
+  s_axis_tdata_i = '0;
+  if (variant != 3) begin
+    next_edge();
+    penable_i = 1'b1;
+  end
+  @(negedge clk_i);
+  if (!pready_o || pslverr_o)
+    $fatal(1, "pf_tb: %s variant %0d APB access not taken (PREADY %0d, PSLVERR %0d)", test_name, variant,
+           pready_o, pslverr_o);
+  if (read_id && prdata_o != ID_VALUE)
+    $fatal(1, "pf_tb: %s ID read 0x%08h right after reset", test_name, prdata_o);
+  next_edge();
+  psel_i = 1'b0;
+  penable_i = 1'b0;
+  pwrite_i = 1'b0;
+
+  // The beat went to a context without groups, so it shows as one drop
+  if (!read_id) begin
+    expect_read(REG_GLOBAL_IRQ_MASK, 32'h1);
+    apb_write(REG_GLOBAL_IRQ_MASK, 32'h0);
+  end
+  apb_read(ctx_addr(0, OFS_CNT_DROP), value);
+  if (value[15:0] != 16'd1)
+    $fatal(1, "pf_tb: %s variant %0d CNT_DROP %0d after the first beat, expected 1", test_name, variant,
+           value[15:0]);
+  $display("pf_tb: %s variant %0d passed, TREADY %0d cycles after the release", test_name, variant,
+           release_cycles);
+
+  commit(0, random_cfg(2));
+  channel_start(0, 8, 100, SOURCE_RANDOM);
+  drain_and_account();
+endtask
+
+task automatic test_first_cycle();
+  for (int variant = 0; variant < 4; variant++) first_cycle_pass(variant);
+endtask
+
+// TEST SELECTION
+initial begin
+  void'($value$plusargs("test=%s", test_name));
+  void'($value$plusargs("vectors=%s", vectors));
+  for (int c = 0; c < CONTEXTS; c++) sink_mode[c] = SINK_ALWAYS;
+  #1;
+  case (test_name)
+    "backpressure_long": cycle_budget = 60000;
+    "multi_context_isolation": cycle_budget = 80000;
+    "relock_new_offset", "reacquire_budget": cycle_budget = 120000;
+    default: cycle_budget = 40000;
+  endcase
+  start_test();
+  case (test_name)
+    "share_4": test_share(4);
+    "share_16": test_share(16);
+    "share_32": test_share(32);
+    "pilots_off": test_pilots(0);
+    "pilot_40": test_pilots(40);
+    "pilot_256": test_pilots(256);
+    "slips": test_slips();
+    "accuracy": test_accuracy();
+    "saturation": test_saturation();
+    "backpressure_random": test_backpressure(1'b0);
+    "backpressure_long": test_backpressure(1'b1);
+    "global_reset_mid_traffic": test_global_reset();
+    "soft_reset_mid_traffic": test_mid_traffic(1'b1);
+    "restart_commit": test_mid_traffic(1'b0);
+    "commit_keep_format_mid_frame": test_keep_format();
+    "llr_4bit": test_llr(1'b1);
+    "llr_5bit": test_llr(1'b0);
+    "multi_context_isolation": test_isolation();
+    "bad_tdest": test_bad_tdest();
+    "apb_unmapped": test_apb_unmapped();
+    "pol_swap": test_pol_swap();
+    "relock_new_offset": test_relock();
+    "pilot_90": test_pilots(90);
+    "pilot_100": test_pilots(100);
+    "drain_disabled": test_drain_disabled();
+    "share_4_28": test_share_4_28();
+    "share_change_isolation": test_share_change_isolation();
+    "reacquire_budget": test_reacquire();
+    "first_cycle_after_reset": test_first_cycle();
+    default: $fatal(1, "pf_tb: unknown test %s", test_name);
+  endcase
+  pass();
+end
