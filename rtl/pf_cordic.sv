@@ -90,6 +90,7 @@ module pf_cordic
 
   // CHECKS
   // The pre-rotation negates X, which must not be the most negative value.
-  `PF_ASSERT_NEVER_AT(NegationFits, x_i == {1'b1, {(CORDIC_W - 1) {1'b0}}}, clk_i, 1'b0)
+  `PF_ASSERT_NEVER_AT(NegationFits, !$isunknown(x_i) && x_i == {1'b1, {(CORDIC_W - 1) {1'b0}}},
+                      clk_i, 1'b0)
 
 endmodule
