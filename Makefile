@@ -181,5 +181,8 @@ elab: $(PF_ELAB_TARGETS)
 
 include tools/tools.mk
 
+# FORMAL
+include dv/formal/Makefile.inc
+
 clean:
 	rm -rf $(BUILD_DIR)

@@ -576,7 +576,10 @@ A commit to zero groups drains the context. Its FIFO is flushed (counted as
 drops) and no block is issued, but its groups stay reserved, and so do the
 egress cycles they own, until no block of the context is in flight and its
 egress queue is empty at a sample point. They are released at the round start
-that follows. ``LIVE.draining`` shows the state. A commit of another context
+that follows. A draining context may commit a share again and
+then takes back its reserved groups. If its drain ends in the round of that
+commit, the groups are released first and the commit takes the
+lowest-numbered free groups. ``LIVE.draining`` shows the state. A commit of another context
 cannot take reserved groups.
 
 ``CONTROL.soft_reset`` is sampled and applied the same way. It flushes the

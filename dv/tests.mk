@@ -18,7 +18,7 @@ SIM_TESTS += unit_ctx_store unit_ffe
 # TOP-LEVEL TESTBENCH
 # Every test runs pf_tb with the bit-exact model behind DPI-C. Channel vectors
 # are generated into the test's own build folder before the run.
-PF_TB_LIST    := dv/tb/pf_tb.f
+PF_TB_LIST    := dv/tb/pf_tb.f dv/formal/pf_checks.f
 PF_TB_MODEL   := $(filter-out %selftest.cpp,$(wildcard dv/model/*.cpp))
 PF_TB_CHANNEL := python3 dv/py/pf_channel.py
 

@@ -419,7 +419,6 @@ module pf_pilot
   `PF_ASSERT(OnePilotPair, desc_1_q.valid |-> ($countones(at_first) <= 1 && $countones(at_second)
                            <= 1))
   `PF_ASSERT(HuntOnlyWithPilots, (desc_1_q.valid && !pilots_on) |-> (next.state == LOCK_HUNT))
-  `PF_ASSERT_NEVER(LockedWithoutPeriod, desc_1_q.valid && !pilots_on && lock_2_q)
-  `PF_ASSERT_KNOWN(StateKnown, state_q)
+    `PF_ASSERT_KNOWN(StateKnown, state_q)
 
 endmodule

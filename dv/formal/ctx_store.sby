@@ -1,0 +1,30 @@
+[tasks]
+proof
+cover
+
+[options]
+proof: mode bmc
+proof: depth 14
+cover: mode cover
+cover: depth 20
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D PF_SYMS=8 -D PF_CONTEXTS=2 -D PF_TAPS=7 -D PF_PHASES=8 pf_pkg.sv pf_ram_1r1w.sv pf_ctx_store.sv pf_ctx_store_formal.sv --top pf_ctx_store_formal
+prep -top pf_ctx_store_formal
+memory_map
+opt -fast
+techmap
+opt -fast
+select -set cone t:$check %ci*
+delete t:* @cone %d
+opt_clean
+
+[files]
+rtl/pf_assert.svh
+rtl/pf_pkg.sv
+rtl/pf_ram_1r1w.sv
+rtl/pf_ctx_store.sv
+dv/formal/pf_ctx_store_formal.sv

@@ -1,0 +1,165 @@
+// Context store properties for simulation, bound into pf_ctx_store.
+
+`include "pf_assert.svh"
+
+module pf_ctx_store_checks
+  import pf_pkg::*;
+(
+    input logic       clk_i,
+    input logic       rst_ni,
+    input pf_desc_t   issue_i,
+    input pf_update_t update_i,
+    input pf_desc_t   desc_o,
+    input taps_t      taps_o
+);
+
+  localparam logic signed [TAP_STORE_W-1:0] TapOne = TAP_STORE_W'(1) << (TAP_ONE_SHIFT + TAP_GUARD);
+  localparam logic signed [TAP_STORE_W-1:0] TapMax = {1'b0, {(TAP_STORE_W - 1) {1'b1}}};
+  localparam logic signed [TAP_STORE_W-1:0] TapMin = {1'b1, {(TAP_STORE_W - 1) {1'b0}}};
+
+  function automatic logic signed [TAP_STORE_W-1:0] sat_sum(input logic signed [TAP_STORE_W-1:0] a,
+                                                            input logic signed [TAP_STORE_W-1:0] b);
+    logic signed [TAP_STORE_W:0] sum;
+    sum = (TAP_STORE_W + 1)'(a) + (TAP_STORE_W + 1)'(b);
+    if (sum > (TAP_STORE_W + 1)'(TapMax)) return TapMax;
+    if (sum < (TAP_STORE_W + 1)'(TapMin)) return TapMin;
+    return sum[TAP_STORE_W-1:0];
+  endfunction
+
+  function automatic logic seq_after(input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b);
+    logic [SEQ_W-1:0] diff;
+    diff = a - b;
+    return !diff[SEQ_W-1] && (diff != '0);
+  endfunction
+
+  // REFERENCE TAPS
+  // Updates wait in a list per context until a block of their generation
+  // with their target number is issued, which takes every matching one.
+  // A restart block starts from the initial taps and drops the list, and an
+  // update whose target has passed is dropped without being applied. An
+  // update does not reach a block issued in its own cycle.
+  tap_store_t [CONTEXTS-1:0]                            model_q;
+  logic       [CONTEXTS-1:0][PENDING-1:0]               wait_valid_q;
+  logic       [CONTEXTS-1:0][PENDING-1:0][  GEN_W-1:0]  wait_gen_q;
+  logic       [CONTEXTS-1:0][PENDING-1:0][  SEQ_W-1:0]  wait_target_q;
+  tap_store_t [CONTEXTS-1:0][PENDING-1:0]               wait_delta_q;
+  logic       [CONTEXTS-1:0]                            seen_q;
+  logic       [CONTEXTS-1:0][  SEQ_W-1:0]               last_seq_q;
+  logic       [CONTEXTS-1:0][  GEN_W-1:0]               last_gen_q;
+  logic       [ LAT_STORE-1:0]                          expect_valid_q;
+  tap_store_t [ LAT_STORE-1:0]                          expect_q;
+  logic                                                 list_full;
+  logic                                                 update_late;
+  logic                                                 update_order;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_valid_q   <= '0;
+      seen_q         <= '0;
+      last_seq_q     <= '0;
+      last_gen_q     <= '0;
+      expect_valid_q <= '0;
+    end else begin
+      tap_store_t taps;
+      logic [CONTEXTS-1:0][PENDING-1:0] valid;
+      int slot;
+
+      valid = wait_valid_q;
+      slot  = 0;
+
+      if (update_i.valid) begin
+        for (int k = PENDING - 1; k >= 0; k--) begin
+          if (!wait_valid_q[update_i.ctx][k]) slot = k;
+        end
+        if (!list_full) begin
+          valid[update_i.ctx][slot] = 1'b1;
+          wait_gen_q[update_i.ctx][slot]    <= update_i.gen;
+          wait_target_q[update_i.ctx][slot] <= update_i.target;
+          wait_delta_q[update_i.ctx][slot]  <= update_i.delta;
+        end
+      end
+
+      taps = '0;
+      if (issue_i.valid) begin
+        if (issue_i.restart) begin
+          for (int o = 0; o < POLS; o++) begin
+            taps[o][o][CENTER_TAP].re = TapOne;
+          end
+          valid[issue_i.ctx] = '0;
+        end else begin
+          taps = model_q[issue_i.ctx];
+          for (int k = 0; k < PENDING; k++) begin
+            if (wait_valid_q[issue_i.ctx][k] && (wait_gen_q[issue_i.ctx][k] == issue_i.gen) &&
+                (wait_target_q[issue_i.ctx][k] == issue_i.seq)) begin
+              for (int o = 0; o < POLS; o++) begin
+                for (int i = 0; i < POLS; i++) begin
+                  for (int t = 0; t < TAPS; t++) begin
+                    taps[o][i][t].re = sat_sum(taps[o][i][t].re, wait_delta_q[issue_i.ctx][k][o][i][t].re);
+                    taps[o][i][t].im = sat_sum(taps[o][i][t].im, wait_delta_q[issue_i.ctx][k][o][i][t].im);
+                  end
+                end
+              end
+              valid[issue_i.ctx][k] = 1'b0;
+            end else if (wait_valid_q[issue_i.ctx][k] &&
+                         ((wait_gen_q[issue_i.ctx][k] != issue_i.gen) ||
+                          seq_after(issue_i.seq, wait_target_q[issue_i.ctx][k]))) begin
+              valid[issue_i.ctx][k] = 1'b0;
+            end
+          end
+        end
+        model_q[issue_i.ctx]      <= taps;
+        seen_q[issue_i.ctx]       <= 1'b1;
+        last_seq_q[issue_i.ctx]   <= issue_i.seq;
+        last_gen_q[issue_i.ctx]   <= issue_i.gen;
+      end
+
+      wait_valid_q   <= valid;
+      expect_valid_q <= {expect_valid_q[LAT_STORE-2:0], issue_i.valid};
+      expect_q       <= {expect_q[LAT_STORE-2:0], taps};
+    end
+  end
+
+  // The list of a context never holds more than PENDING updates
+  assign list_full = update_i.valid && (&wait_valid_q[update_i.ctx]);
+
+  // An update of the generation in issue targets a block not yet issued,
+  // nor issued in the same cycle
+  assign update_late = update_i.valid && (
+      (seen_q[update_i.ctx] && (update_i.gen == last_gen_q[update_i.ctx]) &&
+       !seq_after(update_i.target, last_seq_q[update_i.ctx])) ||
+      (issue_i.valid && (issue_i.ctx == update_i.ctx) && (issue_i.gen == update_i.gen) &&
+       !seq_after(update_i.target, issue_i.seq)));
+
+  // Updates of one generation come in target order
+  always_comb begin
+    update_order = 1'b0;
+    for (int k = 0; k < PENDING; k++) begin
+      update_order |= update_i.valid && wait_valid_q[update_i.ctx][k] &&
+          (wait_gen_q[update_i.ctx][k] == update_i.gen) &&
+          !seq_after(update_i.target, wait_target_q[update_i.ctx][k]);
+    end
+  end
+
+  // MULTIPLIER TAPS
+  taps_t expect_taps;
+
+  always_comb begin
+    for (int o = 0; o < POLS; o++) begin
+      for (int i = 0; i < POLS; i++) begin
+        for (int t = 0; t < TAPS; t++) begin
+          expect_taps[o][i][t].re = expect_q[LAT_STORE-1][o][i][t].re[TAP_STORE_W-1:TAP_GUARD];
+          expect_taps[o][i][t].im = expect_q[LAT_STORE-1][o][i][t].im[TAP_STORE_W-1:TAP_GUARD];
+        end
+      end
+    end
+  end
+
+  // PROPERTIES
+  `PF_ASSERT(store_update_room_a, !list_full)
+  `PF_ASSERT(store_update_early_a, !update_late)
+  `PF_ASSERT(store_update_order_a, !update_order)
+  `PF_ASSERT(store_desc_delay_a, desc_o.valid == expect_valid_q[LAT_STORE-1])
+  `PF_ASSERT(store_desc_a, desc_o.valid |-> (desc_o == $past(issue_i, LAT_STORE)))
+  `PF_ASSERT(store_taps_a, desc_o.valid |-> (taps_o == expect_taps))
+
+endmodule
