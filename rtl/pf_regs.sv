@@ -180,13 +180,11 @@ module pf_regs
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      global_sel_q <= 1'b0;
-      ctx_sel_q    <= '0;
-      word_q       <= '0;
-      error_q      <= 1'b0;
-    end else if (setup) begin
+  // These flops take the setup phase even while the bank is in reset, so a
+  // transfer whose setup phase is the last cycle of reset completes in the
+  // first cycle after it. An access phase always follows a setup phase.
+  always_ff @(posedge clk_i) begin
+    if (setup) begin
       global_sel_q <= global_hit;
       ctx_sel_q    <= ctx_sel_d;
       word_q       <= word_d;

@@ -84,13 +84,13 @@ package pf_tb_pkg;
     c.llr_width4 = 0;
     c.llr_scale = 16;
     c.upd_log2 = 4;
-    c.mu_cma = 18;
-    c.mu_dd = 18;
+    c.mu_cma = 4;
+    c.mu_dd = 3;
     c.adapt_en = 1;
     c.cma_periods = 64;
     c.cma_radius = 128;
     c.sym_level = 128;
-    c.foe_alpha = 4;
+    c.foe_alpha = 8;
     c.foe_en = 1;
     return c;
   endfunction

@@ -40,8 +40,9 @@ module pf_tb_port_checks #(
       |-> s_axis_tready_o)
     else $error("pf_tb: s_axis_tready_o low out of reset");
 
+  // A reset pulse between two edges is seen through high_cycles, which it clears asynchronously
   tready_stays : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $past(s_axis_tready_o) && $past(rst_ni) |-> s_axis_tready_o)
+      $past(s_axis_tready_o) && high_cycles >= 1 |-> s_axis_tready_o)
     else $error("pf_tb: s_axis_tready_o fell out of reset");
 
   pready_with_tready : assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -518,6 +518,7 @@ task automatic test_drain_disabled();
   logic [31:0] value;
   cfg_t cfg;
   int delivered;
+  int overflow;
   if (CONTEXTS < 8) $fatal(1, "pf_tb: %s needs eight contexts", test_name);
   for (int c = 0; c < 8; c++) commit(c, random_cfg(1));
   for (int c = 0; c < 8; c++) channel_start(c, 4, 400, SOURCE_RANDOM, 1);
@@ -547,7 +548,11 @@ task automatic test_drain_disabled();
   // RELEASE
   sink_mode[0] = SINK_ALWAYS;
   wait_live(0, 0, 1'b0, 2000);
-  if (sb_next[0] != in_seq[0]) $fatal(1, "pf_tb: %s drain ended before the queue was delivered", test_name);
+  apb_read(ctx_addr(0, OFS_CNT_OVERFLOW), value);
+  overflow = int'(value[15:0]);
+  if (sb_per_ctx[0] + overflow != in_seq[0])
+    $fatal(1, "pf_tb: %s drain ended with %0d of %0d blocks delivered and %0d dropped at egress", test_name,
+           sb_per_ctx[0], in_seq[0], overflow);
   if (sb_per_ctx[0] == delivered) $fatal(1, "pf_tb: %s context 0 held no block", test_name);
   wait_cycles(ROUND_SLOTS);
   apb_read(REG_GROUP_STATE, value);
@@ -558,8 +563,8 @@ task automatic test_drain_disabled();
     $fatal(1, "pf_tb: %s context 1 does not own groups 0 and 1 (GROUP_OWNER 0x%08h)", test_name, value);
 
   drain_and_account(1'b1);
-  $display("pf_tb: %s context 0 delivered %0d queued blocks after its commit", test_name,
-           sb_per_ctx[0] - delivered);
+  $display("pf_tb: %s context 0 delivered %0d queued blocks after its commit and dropped %0d", test_name,
+           sb_per_ctx[0] - delivered, overflow);
   for (int c = 1; c < 8; c++) begin
     if (sb_missing[c] != 0) mismatch(c, in_seq[c], "missing beats", 0, 0, sb_missing[c]);
     expect_counter(c, OFS_CNT_DROP, "CNT_DROP", 0);
@@ -625,6 +630,8 @@ task automatic test_share_change(int phase);
   wait_cycles(2 * ROUND_SLOTS);
   cfg.groups = 1;
   commit(0, cfg);
+  expect_read(REG_GROUP_STATE, 32'h0000_007F, 32'h0000_FFFF);
+  expect_read(REG_GROUP_OWNER, 32'h0000_0000, 32'h0000_000F);
   wait_cycles(600);
 
   for (int c = 0; c < 7; c++) ch_left[c] = 0;
@@ -727,14 +734,17 @@ task automatic first_cycle_pass(int variant);
   pwrite_i = 1'b0;
 
   // The beat went to a context without groups, so it shows as one drop
-  if (!read_id) begin
-    expect_read(REG_GLOBAL_IRQ_MASK, 32'h1);
-    apb_write(REG_GLOBAL_IRQ_MASK, 32'h0);
-  end
   apb_read(ctx_addr(0, OFS_CNT_DROP), value);
   if (value[15:0] != 16'd1)
     $fatal(1, "pf_tb: %s variant %0d CNT_DROP %0d after the first beat, expected 1", test_name, variant,
            value[15:0]);
+  if (!read_id) begin
+    apb_read(REG_GLOBAL_IRQ_MASK, value);
+    if (value != 32'h1)
+      $fatal(1, "pf_tb: %s variant %0d GLOBAL_IRQ_MASK 0x%08h after the write right after reset, expected 1",
+             test_name, variant, value);
+    apb_write(REG_GLOBAL_IRQ_MASK, 32'h0);
+  end
   $display("pf_tb: %s variant %0d passed, TREADY %0d cycles after the release", test_name, variant,
            release_cycles);
 

@@ -1,0 +1,118 @@
+Verification
+============
+
+We check the engine against two models written from the interface
+specification without reading the RTL. The bit-exact transaction-level model
+(``dv/model``, C++ behind DPI-C) gives the expected LLRs of every block from a
+context's input blocks and its configuration per epoch. The floating-point
+model (``dv/py/pf_float_model.py``) runs the same algorithms without rounding
+and bounds accuracy. Input vectors come from the NumPy channel generator
+(``dv/py/pf_channel.py``), which is run at test time into the build folder.
+
+Top-level testbench
+-------------------
+
+``dv/tb/pf_tb.sv`` drives the top through a channelizer model that keeps each
+context within the arrival contract, a FEC sink model with per-destination
+ready patterns, and an APB driver. The scoreboard compares every egress beat
+(LLR fields, count, sequence number, epoch, lock and restart bits) with the
+bit-exact model, and at the end checks that every expected beat was seen once.
+Port assertions check that nothing is accepted while the reset is asserted.
+Every test has a cycle watchdog and a fixed seed, runs from a random initial
+state with assertions on, and is picked by ``+test=NAME``. All tests of one
+build list share one compiled model.
+
+The simulation checkers of the formal properties (``dv/formal/pf_checks.f``)
+are bound into every top-level run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``share_4``, ``share_16``, ``share_32``
+     - one context at 4, 16 and 32 slots, bit-exact across many tap updates;
+       at 32 slots its blocks run back to back at the update delay
+   * - ``share_4_min``, ``share_4_max``
+     - the same at the min and max builds
+   * - ``pilots_off``, ``pilot_40``, ``pilot_90``, ``pilot_100``, ``pilot_256``
+     - frame lock at every kind of period, lock time printed, pilot lanes
+       removed at the right places
+   * - ``slips``
+     - injected 90-degree steps, one on a pilot, each corrected within two
+       pilot periods
+   * - ``saturation``
+     - full-scale input with clipping
+   * - ``backpressure_random``, ``backpressure_long``
+     - random and long egress stalls on the context
+   * - ``global_reset_mid_traffic``, ``first_cycle_after_reset``
+     - reset in mid traffic, then a beat and an APB access in the first
+       cycle after the synchronized reset ends
+   * - ``soft_reset_mid_traffic``, ``restart_commit``
+     - soft reset and a restarting commit with the context's slots at several
+       positions in the round
+   * - ``commit_keep_format_mid_frame``
+     - a commit that keeps the format, in mid pilot frame
+   * - ``llr_4bit``, ``llr_5bit``
+     - both code widths
+   * - ``multi_context_isolation``
+     - eight contexts at 4 slots, one sink stalled for 20,000 cycles, the
+       other seven bit-identical to the model
+   * - ``share_4_28``
+     - a 4-slot context with a toggling ready beside a 28-slot one that never
+       drops
+   * - ``share_change_isolation``
+     - one context grows and shrinks while the others stay bit-identical
+       without ingress drops
+   * - ``drain_disabled``
+     - a context going to zero groups with blocks queued drains before its
+       groups can be taken
+   * - ``pol_swap``
+     - the channel exchanges the polarizations, frame verification finds it
+   * - ``relock_new_offset``
+     - a restart never locks on an old hunt score
+   * - ``reacquire_budget``
+     - relock within 2^16 of the context's symbols after a restarting commit
+   * - ``bad_tdest``, ``apb_unmapped``
+     - error paths (``bad_tdest`` runs on a six-context list, because no
+       shipped build leaves a TDEST value unused)
+
+Unit benches
+------------
+
+Only the context store and the FFE have benches of their own
+(``dv/unit``). The store bench checks taps and tails cycle by cycle against
+its own model for every update-to-issue distance from 4 to 40 cycles, one
+context back to back at ``D = 64``, A/B and A-gap-B-A patterns, restarts with
+updates in flight and every ``D`` from 8 to 64.
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the min build. Data widths the properties
+do not depend on are tied off (``dv/formal/README.rst`` lists them).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Unit
+     - Result
+   * - service bound, exclusive groups, commits never move other contexts
+     - ``pf_sched``
+     - proved by k-induction
+   * - each update applied once, in order, at block ``n + D``
+     - ``pf_ctx_store``
+     - bounded, depth 14
+   * - per-context order and count through egress
+     - ``pf_egress``
+     - bounded, depth 13
+   * - a context ready in its own cycles never overflows
+     - ``pf_egress``
+     - proved by PDR
+
+Mutants
+-------
+
+``dv/mutants.rst`` holds the 30 planted faults and the test meant to catch
+each. ``make mutants`` runs the rows of the units in ``MUTANT_UNITS``.
