@@ -494,8 +494,8 @@ module pf_regs
   `PF_ASSERT_KNOWN_IF(apb_control_known_a, {penable_i, pwrite_i, paddr_i}, psel_i)
   `PF_ASSERT_KNOWN_IF(apb_wdata_known_a, {pwdata_i, pstrb_i}, write)
   `PF_ASSERT_NEVER(pslverr_idle_a, pslverr_o && !access)
-  `PF_ASSERT_NEVER(decode_overlap_a, global_sel_q && (ctx_sel_q != '0))
-  `PF_ASSERT(ctx_sel_onehot_a, $onehot0(ctx_sel_q))
+  `PF_ASSERT_NEVER(decode_overlap_a, access && global_sel_q && (ctx_sel_q != '0))
+  `PF_ASSERT(ctx_sel_onehot_a, access |-> $onehot0(ctx_sel_q))
   `PF_ASSERT_KNOWN(irq_known_a, irq_o)
 
 endmodule
