@@ -31,7 +31,6 @@ module pf_bps
   localparam int unsigned TEST_W = $clog2(PHASES);
   localparam int unsigned MU_SHIFT = LUT_W - UNWRAP_W;  // 256/PHASES table units per test phase
   localparam int unsigned THETA_SHIFT = PHASE_W - LUT_W;
-  localparam int unsigned PTR_W = $clog2(SYM_LAG);
 
   `PF_STATIC_ASSERT(Latency, DECIDE_AT + 1 == LAT_BPS, "BPS stages do not add up to LAT_BPS")
   `PF_STATIC_ASSERT(WindowWidth, 2 ** BPS_SUM_W > 2 * SUB_LEN * 2 * ERR_MAX, "window overflows")
@@ -214,33 +213,17 @@ module pf_bps
   end
 
   // SYMBOL DELAY
-  // The read trails the write by SYM_LAG addresses. When the two meet, the read returns the
-  // old data.
-  logic [PTR_W-1:0] ptr_q;
-  logic [PTR_W-1:0] read_ptr;
   sym_block_t z_late;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ptr_q <= '0;
-    end else begin
-      ptr_q <= ptr_q + 1'b1;
-    end
-  end
-
-  assign read_ptr = ptr_q - PTR_W'(SYM_LAG);
-
-  pf_ram_1r1w #(
+  pf_delay_ram #(
       .WIDTH($bits(sym_block_t)),
-      .DEPTH(2 ** PTR_W)
+      .LAG  (SYM_LAG)
   ) u_delay (
-      .clk_i  (clk_i),
-      .we_i   (stage_desc[0].valid),
-      .waddr_i(ptr_q),
-      .wdata_i(z_i),
-      .re_i   (1'b1),
-      .raddr_i(read_ptr),
-      .rdata_o(z_late)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .we_i  (stage_desc[0].valid),
+      .data_i(z_i),
+      .data_o(z_late)
   );
 
   // DEROTATION

@@ -25,7 +25,6 @@ module pf_foe
   localparam int unsigned PRODUCT_W = 2 * SYM_W + 1;
   localparam int unsigned PART_LANES = SUB_SYMS;
   localparam int unsigned PARTS = P / PART_LANES;
-  localparam int unsigned PTR_W = $clog2(SYM_LAG);
 
   `PF_STATIC_ASSERT(Latency, ROTATE_AT + ROTATE_LAT == LAT_FOE,
                     "FOE stages do not add up to LAT_FOE")
@@ -234,33 +233,17 @@ module pf_foe
   end
 
   // SYMBOL DELAY
-  // The read trails the write by SYM_LAG addresses. When the two meet, the read returns the
-  // old data.
-  logic [PTR_W-1:0] ptr_q;
-  logic [PTR_W-1:0] read_ptr;
   sym_block_t y_late;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ptr_q <= '0;
-    end else begin
-      ptr_q <= ptr_q + 1'b1;
-    end
-  end
-
-  assign read_ptr = ptr_q - PTR_W'(SYM_LAG);
-
-  pf_ram_1r1w #(
+  pf_delay_ram #(
       .WIDTH($bits(sym_block_t)),
-      .DEPTH(2 ** PTR_W)
+      .LAG  (SYM_LAG)
   ) u_delay (
-      .clk_i  (clk_i),
-      .we_i   (stage_desc[0].valid),
-      .waddr_i(ptr_q),
-      .wdata_i(y_i),
-      .re_i   (1'b1),
-      .raddr_i(read_ptr),
-      .rdata_o(y_late)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .we_i  (stage_desc[0].valid),
+      .data_i(y_i),
+      .data_o(y_late)
   );
 
   // DEROTATION
