@@ -36,14 +36,18 @@ yet, and the known-issues list in the README carries it.
      - Egress cycles are owned by the context that owned the issue slot
        ``L`` cycles earlier. Only unused cycles go round-robin. Ready is a
        level that never depends on TVALID.
-     - not yet covered
+     - ``share_4_28`` (the 28-slot context never drops while the 4-slot
+       context's ready toggles at every period from 1 to 8),
+       ``multi_context_isolation``; formal proof of the owned egress cycles
    * - R3
      - A calendar rebuild on one context's commit moves other contexts'
        slots and their FIFOs overflow.
      - high
      - Eight groups of four evenly spaced slots. A commit only releases its
        own groups and takes free ones. The arrival contract is specified.
-     - not yet covered
+     - ``share_change_isolation`` (no ingress drop, others bit-identical, at
+       four arrival phases); formal proof that a commit never moves another
+       context's groups
    * - R4
      - A format change at a round boundary while older blocks are in flight.
        Those blocks see fresh state and updates from them land on fresh
@@ -61,8 +65,8 @@ yet, and the known-issues list in the README carries it.
      - high
      - ``D = 8*groups`` blocks, so every share sees 64 cycles of delay, and
        ``U`` at least ``D/PENDING``.
-     - ``share_4``, ``share_16``, ``share_32`` (bit-exact loop timing); the
-       100 kHz tracking run is not yet covered
+     - ``share_4``, ``share_16``, ``share_32`` (bit-exact loop timing),
+       ``reacquire_budget``; the 100 kHz tracking run is not yet covered
    * - R6
      - CMA leaves an arbitrary phase between the outputs, and one common
        phase search leaves 16-QAM decisions 22.5 degrees off.
@@ -76,7 +80,8 @@ yet, and the known-issues list in the README carries it.
      - high
      - Parallel hunt over every frame position, one table entry per
        position.
-     - ``pilot_40`` and ``pilot_256`` (lock time printed)
+     - ``pilot_40``, ``pilot_90``, ``pilot_100``, ``pilot_256`` (lock time
+       printed), ``reacquire_budget``
    * - R8
      - An LLR code with a zero level misses the 10% BER bound at 4 and 5
        bits.
@@ -90,7 +95,8 @@ yet, and the known-issues list in the README carries it.
      - medium
      - Size restated as 2 to 3 million cells. The FFE is built from lane
        modules, so layout can take one lane.
-     - not yet run (synthesis and layout)
+     - ``make synth`` of the default build (2,472,803 cells); layout not
+       yet run
    * - S1
      - The channel turns the polarization by 90 degrees (``rx_x = tx_y``,
        ``rx_y = -tx_x``). CMA leaves the taps alone and the X fields carry
@@ -100,7 +106,7 @@ yet, and the known-issues list in the README carries it.
        ``C, -C``). Frame verification finds which output carries which
        stream, and the streams are exchanged before slip correction and
        demapping.
-     - not yet covered
+     - ``pol_swap``
    * - S2
      - DP-BPSK on an elliptical polarization state
        (``x = (a + jb)/sqrt(2)``, ``y = (ja + b)/sqrt(2)``) has constant
@@ -117,7 +123,7 @@ yet, and the known-issues list in the README carries it.
      - A context going to zero groups drains. Its groups, and the egress
        cycles they own, stay reserved until its pipeline and queue are
        empty. A soft reset discards the blocks.
-     - not yet covered
+     - ``drain_disabled``
    * - S4
      - A restart leaves the previous generation's hunt scores in the table,
        and an old score can win the new hunt.
@@ -125,7 +131,8 @@ yet, and the known-issues list in the README carries it.
      - The hunt counts the lanes processed since it began. A position not
        yet visited in the current hunt is treated as new, for restarts and
        for lock loss alike.
-     - not yet covered
+     - ``relock_new_offset`` (relock after a restart and after a lock loss,
+       each with the pilot moved)
    * - S5
      - With two interleaved score banks, a period that is not a multiple of
        the row length makes one block touch two rows of the same bank.
@@ -133,4 +140,4 @@ yet, and the known-issues list in the README carries it.
      - The hunt table is indexed by symbol time modulo 256. A block writes
        one aligned row and reads two adjacent rows, so no period from 40 to
        256 makes two accesses meet in one row.
-     - ``pilot_40``, ``pilot_256``; period 90 is not yet covered
+     - ``pilot_40``, ``pilot_90``, ``pilot_100``, ``pilot_256``
