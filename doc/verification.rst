@@ -116,3 +116,18 @@ Mutants
 
 ``dv/mutants.rst`` holds the 30 planted faults and the test meant to catch
 each. ``make mutants`` runs the rows of the units in ``MUTANT_UNITS``.
+
+Planned tests
+-------------
+
+These cases have no test yet, because the feature is not built or the run
+does not exist. Each is in the known-issues list of the README.
+
+- ``bpsk_elliptical``: DP-BPSK sent on an elliptical polarization state
+  (``x = (a + jb)/sqrt(2)``, ``y = (ja + b)/sqrt(2)``) must separate the two
+  streams and keep them apart in decision-directed mode.
+- ``sop_100khz_4`` and ``sop_100khz_32``: polarization rotation at 100 kHz on
+  a 4-slot and on a 32-slot context, BER within the accuracy bound.
+- ``accuracy_16qam``: DP-16-QAM at 6.8 GBd, 500 kHz linewidth and 50 ps DGD at
+  the SNR where the floating-point model gives a BER near 2e-2, over 10^6
+  bits, with the 5-bit and the 4-bit code.
