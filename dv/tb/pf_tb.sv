@@ -156,6 +156,9 @@ module pf_tb;
     if (int'(live[15:8]) != epoch_now[ctx])
       $fatal(1, "pf_tb: context %0d epoch %0d after the request, expected %0d", ctx, live[15:8],
              epoch_now[ctx]);
+    if (int'(live[19:16]) != gen_now[ctx] % 16)
+      $fatal(1, "pf_tb: context %0d generation %0d after the request, expected %0d", ctx,
+             live[19:16], gen_now[ctx] % 16);
   endtask
 
   // The next epoch's entry is written before the request, because its first blocks can reach
