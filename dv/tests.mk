@@ -61,13 +61,19 @@ $(foreach t,backpressure_random backpressure_long global_reset_mid_traffic soft_
 $(eval $(call pf_tb_test,bad_tdest,bad_tdest,dv/tb/pf_build_ctx6.f))
 $(foreach t,drain_disabled share_change_isolation,$(eval $(call pf_tb_test,$(t),$(t),rtl/pf_build_default.f)))
 $(eval $(call pf_tb_test,pol_swap,pol_swap,rtl/pf_build_min.f,$(call PF_TB_VECTORS,pol_swap),$(call PF_TB_VECTOR_FILE,pol_swap)))
+# The pilot pair straddles two blocks: with P = 8 and a one-symbol FFE delay,
+# a first pilot sent at symbol 6 reaches the output in lane 7.
+$(eval $(call pf_tb_vectors,pilot_straddle,--syms-per-block 8 --blocks 1200 --pilot-period 40 --pilot-offset 6 --freq-offset-hz 20e6))
+$(eval $(call pf_tb_test,pilot_straddle,pilot_straddle,rtl/pf_build_min.f,$(call PF_TB_VECTORS,pilot_straddle),$(call PF_TB_VECTOR_FILE,pilot_straddle)))
+$(eval $(call pf_tb_test,status_sticky,status_sticky,rtl/pf_build_min.f))
+$(eval $(call pf_tb_test,cma_saturation,cma_saturation,rtl/pf_build_min.f))
 $(foreach t,relock_new_offset reacquire_budget share_4_28 first_cycle_after_reset,\
   $(eval $(call pf_tb_test,$(t),$(t),rtl/pf_build_min.f)))
 
 TESTS += share_4 share_4_min share_4_max share_16 share_32 pilots_off pilot_40 pilot_256 slips \
   saturation backpressure_random backpressure_long global_reset_mid_traffic soft_reset_mid_traffic \
   restart_commit commit_keep_format_mid_frame llr_4bit llr_5bit multi_context_isolation bad_tdest \
-  apb_unmapped pilot_90 pilot_100 pol_swap relock_new_offset reacquire_budget drain_disabled share_4_28 \
+  apb_unmapped pilot_90 pilot_100 pol_swap pilot_straddle status_sticky cma_saturation relock_new_offset reacquire_budget drain_disabled share_4_28 \
   share_change_isolation first_cycle_after_reset pf_model_selftest
 SIM_TESTS += share_4 share_32
 

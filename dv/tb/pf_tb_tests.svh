@@ -757,6 +757,33 @@ task automatic test_first_cycle();
   for (int variant = 0; variant < 4; variant++) first_cycle_pass(variant);
 endtask
 
+// STICKY STATUS
+// A rejected commit sets STATUS[3]. Writes to the context's other registers,
+// with every data bit set, must leave it set, and only a write of one to it
+// clears it.
+task automatic test_status_sticky();
+  cfg_t cfg = cfg_default();
+  cfg.groups = 1;
+  cfg.pilot_period = 30;
+  commit(0, cfg, 1'b1);
+  for (int i = 0; i < 4; i++) apb_write(ctx_addr(0, OFS_CFG0 + 12'(4 * i)), 32'hFFFF_FFFF);
+  apb_write(ctx_addr(0, OFS_IRQ_MASK), 32'h0);
+  expect_read(ctx_addr(0, OFS_STATUS), 32'h8, 32'h8);
+  apb_write(ctx_addr(0, OFS_STATUS), 32'h8);
+  expect_read(ctx_addr(0, OFS_STATUS), 32'h0, 32'h8);
+  for (int i = 0; i < 4; i++) apb_write(ctx_addr(0, OFS_CFG0 + 12'(4 * i)), cfg_reset(i));
+endtask
+
+// CMA SATURATION
+// A large radius drives the CMA error into saturation on both sides.
+task automatic test_cma_saturation();
+  cfg_t cfg = random_cfg(1);
+  cfg.cma_radius = 16'hFFFF;
+  commit(0, cfg);
+  channel_start(0, 4, 600, SOURCE_RANDOM);
+  drain_and_account();
+endtask
+
 // TEST SELECTION
 initial begin
   void'($value$plusargs("test=%s", test_name));
@@ -800,6 +827,9 @@ initial begin
     "share_change_isolation": test_share_change_isolation();
     "reacquire_budget": test_reacquire();
     "first_cycle_after_reset": test_first_cycle();
+    "pilot_straddle": test_pilots(40);
+    "status_sticky": test_status_sticky();
+    "cma_saturation": test_cma_saturation();
     default: $fatal(1, "pf_tb: unknown test %s", test_name);
   endcase
   pass();
