@@ -73,6 +73,13 @@ are bound into every top-level run.
      - a restart never locks on an old hunt score
    * - ``reacquire_budget``
      - relock within 2^16 of the context's symbols after a restarting commit
+   * - ``pilot_straddle``
+     - the pilot pair straddles two blocks (first pilot in the last lane)
+   * - ``status_sticky``
+     - a sticky bit survives writes to the other registers and clears only
+       by its own write of one
+   * - ``cma_saturation``
+     - a large CMA radius saturates the CMA error on both sides, bit-exact
    * - ``bad_tdest``, ``apb_unmapped``
      - error paths (``bad_tdest`` runs on a six-context list, because no
        shipped build leaves a TDEST value unused)

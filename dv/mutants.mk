@@ -2,7 +2,8 @@
 # "make mutants" runs the rows of dv/mutants.rst whose unit is in MUTANT_UNITS.
 # Each row is built from its own copy of rtl/ in build/mutants/<id>/ with the
 # flags of its test, and runs with the test's plusargs and seed.
-MUTANT_UNITS   ?= pf_ctx_store pf_ffe pf_ffe_lane
+MUTANT_UNITS   ?= pf_ctx_store pf_ffe pf_ffe_lane pf_egress pf_demap pf_rotate pf_ingress pf_bps \
+  pf_sched pf_bps_dist pf_foe pf_regs pf_adapt pf_adapt_cma pf_cordic
 MUTANT_DIR     := $(BUILD_DIR)/mutants
 MUTANT_JOBS    ?= $(shell nproc)
 MUTANT_TIMEOUT ?= $(PF_TEST_TIMEOUT)

@@ -76,7 +76,8 @@ Each figure names the target that measured it. Nothing else is claimed.
 | DP-QPSK, 12 dB Es/N0, 100 kHz linewidth, 50 MHz offset, 10 ps DGD | 58 bit errors in about 1.02 million bits after lock | `make accuracy` |
 | same channel, floating-point model | 40 bit errors in 754,896 bits after 1,792 warm-up blocks | `dv/py/pf_ber.py` |
 | formal proofs, min build | 4 properties: 2 proved, 2 bounded at depths 14 and 13 | `make formal` |
-| planted faults in CI (context store, FFE) | 6 of 6 killed | `make mutants` |
+| planted faults, every unit but the pilot unit | 24 killed, 2 equivalent rows waived | `make mutants` |
+| planted faults in the pilot unit (not in CI) | 3 killed, 1 survivor | `make mutants MUTANT_UNITS=pf_pilot` |
 | synthesis, default build, ASAP7 slow corner | 2,472,803 cells, 381,219 um2 | `make synth` |
 | worst setup slack at 425 MHz, before placement | -4,127 ps (not met) | `make synth` |
 
@@ -102,8 +103,10 @@ DP-16-QAM, which is not built yet, so that target is not measured.
   gate-level reset check from unknown state are not built.
 - Line and branch coverage (`make coverage`) has not been measured against
   its 90% target and is not in CI.
-- Mutants of units other than the context store and the FFE are not in CI
-  yet (see `dv/mutants.rst`).
+- The pilot unit's mutant rows are not in CI. Row m31 (`>=` turned into `>`
+  in the hunt count) survives. It looks equivalent, because both branches
+  give the period when the sum equals it, but the equivalence check ran out
+  of its 600 s budget and both waivers are used by rows m11 and m12.
 - The 100 kHz polarization-tracking run on a 4-slot and a 32-slot context
   is not in the suite.
 - The formal proofs of the context store and of egress order are bounded
