@@ -66,7 +66,7 @@ PF_SYNTH_LIBS := $(addprefix $(PF_ASAP7_LIB_DIR)/, \
   fakeregfile_32x46.lib \
   fakeregfile_64x64.lib \
   fakeregfile_128x64.lib)
-PF_SYNTH_DIR     := $(BUILD_DIR)/synth
+PF_SYNTH_DIR     ?= $(BUILD_DIR)/synth
 PF_SYNTH_REPORTS := $(TOP).v cells.rpt area.rpt memories.rpt wns.rpt tns.rpt setup.rpt hold.rpt
 PF_SYNTH_THREADS ?= $(shell nproc)
 
@@ -79,3 +79,10 @@ synth:
 	@missing=0; for report in $(PF_SYNTH_REPORTS); do \
 	  test -s $(PF_SYNTH_DIR)/$$report || { echo "ERROR: synthesis report $(PF_SYNTH_DIR)/$$report is missing or empty" >&2; missing=1; }; \
 	done; exit $$missing
+
+# One unit of the default build alone, with the same libraries and SDC:
+# "make synth-unit UNIT=pf_foe" writes build/synth-pf_foe.
+.PHONY: synth-unit
+synth-unit:
+	@test -n "$(UNIT)" || { echo "ERROR: give UNIT=MODULE" >&2; exit 1; }
+	@$(MAKE) --no-print-directory synth TOP=$(UNIT) PF_SYNTH_DIR=$(BUILD_DIR)/synth-$(UNIT)
