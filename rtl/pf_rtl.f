@@ -4,6 +4,7 @@ rtl/pf_ram_1r1w.sv
 rtl/pf_reset_sync.sv
 rtl/pf_rotate.sv
 rtl/pf_delay_ram.sv
+rtl/pf_desc_line.sv
 rtl/pf_regs.sv
 rtl/pf_ingress.sv
 rtl/pf_sched.sv
