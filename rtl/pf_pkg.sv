@@ -222,6 +222,7 @@ package pf_pkg;
     logic [MU_W-1:0] mu_cma;
     logic [MU_W-1:0] mu_dd;
     logic adapt_en;
+    logic rde;  // radius-directed after CMA, else decision-directed
     logic [CMA_PERIODS_W-1:0] cma_periods;
     logic [RADIUS_W-1:0] cma_radius;
     logic [LEVEL_W-1:0] sym_level;
@@ -281,6 +282,7 @@ package pf_pkg;
       mu_cma: MU_W'(4),
       mu_dd: MU_W'(3),
       adapt_en: 1'b1,
+      rde: 1'b0,
       cma_periods: CMA_PERIODS_W'(64),
       cma_radius: RADIUS_W'(128),
       sym_level: LEVEL_W'(128),
