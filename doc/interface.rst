@@ -290,12 +290,13 @@ block that ends a period, whether or not an update is formed. At the end of a pe
 
   delta[o][i][t] = sat(rnd(G[o][i][t], mu), 22)
 
-where ``mu`` is ``mu_cma`` or ``mu_dd`` according to the mode of the block
-ending the period.
+where ``mu`` follows the mode of the block ending the period.
 
 A block is in CMA mode when fewer than ``cma_periods`` update periods have
-ended since the restart block (the count saturates at 4095), and in
-decision-directed mode otherwise.
+ended since the restart block (the count saturates at 4095). Otherwise it is
+in radius-directed mode when ``rde`` is set and in decision-directed mode
+when it is clear. ``mu`` is ``mu_cma`` in CMA mode and ``mu_dd`` in the other
+two.
 
 CMA error, for output X only: ``m = (y.re^2 + y.im^2) >>> 8``,
 ``e = sat(rnd(y*(cma_radius - m), 6), 12)`` component by component. In CMA mode
@@ -307,9 +308,22 @@ the X updates by the orthogonality constraint::
 
 Negation saturates to 22 bits.
 
+Radius-directed error, for both outputs: with ``m`` as above, the ring
+``r`` is the entry of the format's ring list below whose radius
+``rad(r) = (r*L*L) >>> 8`` is nearest to ``m``, the smaller ring on a tie,
+and ``e = sat(rnd(y*(rad(r) - m), 6), 12)`` component by component. ``L`` is
+``sym_level``. The ring lists, in units of ``L^2``, are 1 for DP-BPSK, 2 for
+DP-QPSK, 2 and 10 for DP-8-QAM, and 2, 10 and 18 for DP-16-QAM.
+
 Decision-directed error, for both outputs: with the blind phase search output
 ``s`` of that symbol, its decision ``d`` and the total phase ``theta`` applied
 to it (below), ``eps = d - s`` (exact) and ``e = rot(eps, idx(theta), 12)``.
+
+For DP-BPSK the orthogonality constraint holds in every mode: the Y-output
+error is zero and the Y updates follow the X updates as in CMA mode. A CMA or
+radius cost cannot separate two BPSK streams sent on an elliptical
+polarization state, and a decision-directed Y output left free can converge
+on the X stream.
 
 Frequency offset
 ~~~~~~~~~~~~~~~~
@@ -317,16 +331,50 @@ Frequency offset
 The statistic of block ``b`` uses the FFE outputs and the context's last FFE
 output of the previous block (``y_o[-1]``, zero for the restart block)::
 
-  v = sat(rnd(y_o[k] * conj(y_o[k-1]), 6), 12)      component by component
-  w = sat(rnd(v * v, 9), 12)
-  q = sat(rnd(w * w, 9), 12)
-  S_b = sum over o, k of q
+  v = sat(rnd(y_o[k] * conj(y_o[k-1]), sv), 12)     component by component
+  w = sat(rnd(v * v, sw), 12)
+  q = sat(rnd(w * w, sw), 12)
+  S_b = sum over o, k of q (quarter-turn formats) or of w (half-turn formats)
+
+The shifts and the power depend on the format. The half-turn formats remove
+the modulation with the second power and the quarter-turn formats with the
+fourth. The larger shifts keep the 16-QAM and 8-QAM outer points from
+clipping at the recommended ``sym_level`` of 128.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - ``sv``
+     - ``sw``
+     - Statistic
+     - ``f_b``
+   * - DP-BPSK
+     - 6
+     - 9
+     - sum of ``w``
+     - ``a_b >>> 1``
+   * - DP-QPSK
+     - 6
+     - 9
+     - sum of ``q``
+     - ``a_b >>> 2``
+   * - DP-8-QAM
+     - 8
+     - 9
+     - sum of ``w``
+     - ``a_b >>> 1``
+   * - DP-16-QAM
+     - 8
+     - 11
+     - sum of ``q``
+     - ``a_b >>> 2``
 
 The average is ``A_b = A_(b-1) + ((S_b - A_(b-1)) >>> foe_alpha)`` on 20 bits,
 with ``A`` zero before the restart block. The angle ``a_b`` of ``A_b`` is
-found by the vectoring CORDIC below, and the frequency is
-``f_b = a_b >>> 2`` (16-bit turns per symbol), or zero when ``foe_en`` is
-clear.
+found by the vectoring CORDIC below, and the frequency ``f_b`` (16-bit
+turns per symbol) is taken from it as the table above gives, or is zero when
+``foe_en`` is clear.
 
 CORDIC, on 23-bit signed ``X = A.re``, ``Y = A.im`` and 16-bit angle ``a``:
 
@@ -346,9 +394,12 @@ Blind phase search
 ~~~~~~~~~~~~~~~~~~
 
 Each polarization is searched on its own, because the CMA leaves an
-arbitrary phase between the outputs. For DP-QPSK and DP-16-QAM the test
-phases cover a quarter turn: test phase ``b`` (0 to ``PHASES-1``) has table
-index ``mb = ((b - PHASES/2) * 256/PHASES) mod 1024``. For each symbol and test
+arbitrary phase between the outputs. The test phases cover the format's
+symmetry angle: a quarter turn for DP-QPSK and DP-16-QAM, a half turn for
+DP-BPSK and DP-8-QAM. The step ``st`` is ``256/PHASES`` table units for the
+quarter-turn formats and ``512/PHASES`` for the half-turn formats. Test phase
+``b`` (0 to ``PHASES-1``) has table index
+``mb = ((b - PHASES/2) * st) mod 1024``. For each symbol and test
 phase, ``r = derot(z, mb)``, its decision ``d(r)`` is taken (format section)
 and the distance is::
 
@@ -368,7 +419,7 @@ Unwrap keeps ``u`` per polarization, modulo ``4*PHASES``, with initial value
   u     = (u + delta) mod 4*PHASES
 
 The sub-block's phase in table units is
-``mu_j = ((u - PHASES/2) mod 4*PHASES) * 256/PHASES`` and its output is
+``mu_j = (((u - PHASES/2) mod 4*PHASES) * st) mod 1024`` and its output is
 ``s = derot(z, mu_j)``, with decision ``d(s)``. The total phase used by the
 decision-directed error is ``theta = phi[k] + mu_j*64`` modulo 2^16.
 
@@ -377,7 +428,7 @@ Pilots, frame lock and slips
 
 With ``pilot_period = N`` (40 to 256, or 0 for none) every frame of ``N``
 symbols begins with two pilot symbols per polarization. With ``C`` the
-format's corner point in quadrant 0, polarization X sends ``(C, C)`` and
+format's corner point (format section), polarization X sends ``(C, C)`` and
 polarization Y sends ``(C, -C)``. The overhead is ``2/N``, 5% at 40 and 0.8%
 at 256. The two polarizations differ by more than a rotation, so a swap of
 the outputs is detected.
@@ -387,6 +438,12 @@ a block is at frame position ``pos = (count + k) mod N``. The lock state
 machine runs once per lane, in lane order, on the blind phase search outputs
 ``s_X``, ``s_Y``. Its initial state is HUNT with hunt count zero, no swap,
 rotations zero, and no pending pilot.
+
+Pilot detection works on the sector ``sec(z)`` of a symbol. For the
+quarter-turn formats ``sec(z) = quad(z)``. For the half-turn formats
+``sec(z)`` is 0 for ``re >= 0`` and 2 for ``re < 0``, so every sector and
+every rotation below is 0 or 2 and a slip is a half turn. Below, "quadrant"
+means sector.
 
 HUNT. Each frame position has a score (0 to 15) and the last quadrant pair
 seen there. The hunt count ``h`` is the number of lanes processed since HUNT
@@ -479,14 +536,60 @@ The 4-level labels are Gray: ``+3L`` is 01, ``+L`` is 00, ``-L`` is 10,
 below ``-2L``, and ``g1(x) = 2L - |x|``. Decisions ``d(r)`` take the nearest
 point per component: the sign is positive for a component at or above 0,
 and the magnitude is ``3L`` only when the component's magnitude exceeds
-``2L``. The decision therefore always agrees with the LLR signs. The corner point ``C`` is ``L + jL``, or ``3L + j3L`` for
-16-QAM. This build implements DP-QPSK only (``BUILD1`` formats field). A
-commit that selects a format this build does not implement is rejected.
+``2L``. The decision therefore always agrees with the LLR signs. For DP-BPSK the decision's imaginary part is 0. The corner point
+``C`` is ``L`` for DP-BPSK, ``L + jL`` for DP-QPSK, ``3L + jL`` for DP-8-QAM
+and ``3L + j3L`` for DP-16-QAM. Every build implements all four formats
+(``BUILD1`` formats field 0xF).
 
-For the half-turn formats the test phases cover a half turn and the unwrap
-and slip steps are half turns. DP-BPSK keeps the orthogonality constraint in
-decision-directed mode as well, because a CMA cost cannot separate two BPSK
-streams sent on an elliptical polarization state.
+DP-8-QAM is the rectangular 4 by 2 grid with Gray labels. We chose it over
+the star and circular 8-point sets because its labels split into an
+in-phase and a quadrature part, so the exact max-log metrics are the 16-QAM
+ones on the in-phase axis and the QPSK one on the quadrature axis, and
+decisions, pilots and the radius-directed rings reuse the other formats'
+logic. Its minimum distance is about 1 dB worse than the best 8-point set at
+equal power. It is only half-turn symmetric, so its phase search, unwrap and
+slip steps are half turns, as for DP-BPSK.
+
+.. list-table:: DP-8-QAM points and labels (b0 b1 b2)
+   :header-rows: 1
+
+   * - ``y`` \ ``x``
+     - ``-3L``
+     - ``-L``
+     - ``+L``
+     - ``+3L``
+   * - ``+L``
+     - 110
+     - 100
+     - 000
+     - 010
+   * - ``-L``
+     - 111
+     - 101
+     - 001
+     - 011
+
+Recommended settings give the FFE output the scale that the fixed shifts
+above assume. The CMA radius is ``E|a|^4 / E|a|^2`` in the units of ``m``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - ``sym_level``
+     - ``cma_radius``
+   * - DP-BPSK
+     - 128
+     - 64
+   * - DP-QPSK
+     - 128
+     - 128
+   * - DP-8-QAM
+     - 128
+     - 555
+   * - DP-16-QAM
+     - 128
+     - 845
 
 LLR codes
 ~~~~~~~~~
@@ -696,7 +799,7 @@ copy with the same layout.
      - RW
      - 0x00408C44
      - [2:0] upd_log2, [8:4] mu_cma, [14:10] mu_dd, [15] adapt_en,
-       [27:16] cma_periods
+       [27:16] cma_periods, [28] rde
    * - 0x08
      - CFG2
      - RW
@@ -729,7 +832,7 @@ copy with the same layout.
      - LIVE
      - RO
      - 0
-     - [0] draining, [1] locked, [2] swapped, [3] the context's last adapted block was decision-directed,
+     - [0] draining, [1] locked, [2] swapped, [3] the context's last adapted block was past CMA (decision- or radius-directed),
        [15:8] epoch, [19:16] generation, [30:24] update delay ``D``
    * - 0x20 to 0x2C
      - ACT_CFG0 to ACT_CFG3
@@ -776,7 +879,7 @@ The 16-bit counters saturate at 0xFFFF. An RC register is cleared by any
 write to it. ``IRQ_PENDING`` and ``irq_o`` are the OR of the STATUS bits
 under their masks.
 
-Legal values for a commit: a format this build implements, ``groups`` up to
+Legal values for a commit: any format, ``groups`` up to
 8, ``pilot_period`` 0 or 40 to 256, ``upd_log2`` up to 6, and
 ``2^upd_log2 * PENDING >= 8*groups``. The reset values give a QPSK context
 without groups.
