@@ -30,6 +30,7 @@ Config Config::decode(uint32_t cfg0, uint32_t cfg1, uint32_t cfg2, uint32_t cfg3
   c.mu_dd = (cfg1 >> 10) & 0x1F;
   c.adapt_en = (cfg1 >> 15) & 0x1;
   c.cma_periods = (cfg1 >> 16) & 0xFFF;
+  c.rde = (cfg1 >> 28) & 0x1;
   c.cma_radius = cfg2 & 0xFFFF;
   c.sym_level = (cfg2 >> 16) & 0x7FF;
   c.foe_alpha = cfg3 & 0xF;

@@ -92,6 +92,15 @@ struct Params {
 
 enum Format { FMT_BPSK = 0, FMT_QPSK = 1, FMT_8QAM = 2, FMT_16QAM = 3 };
 
+// DP-BPSK and DP-8-QAM are only symmetric under a half turn
+inline bool half_turn(int format) { return format == FMT_BPSK || format == FMT_8QAM; }
+
+// Pilot sector, 0 to 3 for the quarter-turn formats and 0 or 2 for the others
+inline int sector(int format, const Cplx& z) {
+  if (half_turn(format)) return z.re >= 0 ? 0 : 2;
+  return quad(z);
+}
+
 struct Config {
   int format = FMT_QPSK;
   int groups = 0;
@@ -103,6 +112,7 @@ struct Config {
   int mu_dd = 18;
   int adapt_en = 1;
   int cma_periods = 64;
+  int rde = 0;  // radius-directed after CMA
   int cma_radius = 128;
   int sym_level = 128;
   int foe_alpha = 4;
