@@ -1,16 +1,60 @@
 #include "pf_adapt.h"
 
+#include <cstdlib>
+
 namespace pf {
+
+namespace {
+
+int64_t magnitude(const Cplx& y) { return shr(y.re * y.re + y.im * y.im, 8); }
+
+std::vector<int> rings(int format) {
+  switch (format) {
+    case FMT_BPSK: return {1};
+    case FMT_QPSK: return {2};
+    case FMT_8QAM: return {2, 10};
+    default: return {2, 10, 18};
+  }
+}
+
+int64_t ring_radius(int ring, int64_t level) { return shr(ring * level * level, 8); }
+
+}  // namespace
 
 Adapt::Adapt(const Params& params) : params_(params), gradient_(params.taps) { restart(); }
 
 void Adapt::restart() {
   gradient_ = TapSet(params_.taps);
   periods_ = 0;
+  last_past_cma_ = false;
+}
+
+Adapt::Mode Adapt::mode(const Config& cfg) const {
+  if (periods_ < cfg.cma_periods) return CMA;
+  return cfg.rde ? RADIUS : DECISION;
 }
 
 Cplx Adapt::cma_error(const Cplx& y, int64_t radius) {
-  const int64_t m = shr(y.re * y.re + y.im * y.im, 8);
+  const int64_t m = magnitude(y);
+  return {sat(rnd(y.re * (radius - m), 6), 12), sat(rnd(y.im * (radius - m), 6), 12)};
+}
+
+int Adapt::ring(int format, int64_t level, int64_t m) {
+  int best = 0;
+  int64_t best_distance = -1;
+  for (int r : rings(format)) {
+    const int64_t distance = std::llabs(ring_radius(r, level) - m);
+    if (best_distance < 0 || distance < best_distance) {
+      best = r;
+      best_distance = distance;
+    }
+  }
+  return best;
+}
+
+Cplx Adapt::radius_error(int format, int64_t level, const Cplx& y) {
+  const int64_t m = magnitude(y);
+  const int64_t radius = ring_radius(ring(format, level, m), level);
   return {sat(rnd(y.re * (radius - m), 6), 12), sat(rnd(y.im * (radius - m), 6), 12)};
 }
 
@@ -25,16 +69,20 @@ bool Adapt::process(const Config& cfg, int64_t n, const Block& ext, const SymBlo
   const int syms = params_.syms;
   const int taps = params_.taps;
   const int off = ((taps - 1) / 2) % 2;
-  const bool dd = dd_mode(cfg);
+  const Mode block_mode = mode(cfg);
+  const bool orthogonal = block_mode == CMA || cfg.format == FMT_BPSK;
+  last_past_cma_ = block_mode != CMA;
 
   // GRADIENT
   for (int a = 0; a < ADAPT_SYMS; ++a) {
     const int k = a * syms / ADAPT_SYMS;
     Cplx e[2];
-    if (dd) {
-      for (int o = 0; o < 2; ++o) e[o] = dd_error(s[o][k], d[o][k], theta[o][k]);
-    } else {
-      e[0] = cma_error(y[0][k], cfg.cma_radius);
+    for (int o = 0; o < (orthogonal ? 1 : 2); ++o) {
+      switch (block_mode) {
+        case CMA: e[o] = cma_error(y[o][k], cfg.cma_radius); break;
+        case RADIUS: e[o] = radius_error(cfg.format, cfg.sym_level, y[o][k]); break;
+        case DECISION: e[o] = dd_error(s[o][k], d[o][k], theta[o][k]); break;
+      }
     }
     for (int o = 0; o < 2; ++o) {
       for (int i = 0; i < 2; ++i) {
@@ -52,12 +100,12 @@ bool Adapt::process(const Config& cfg, int64_t n, const Block& ext, const SymBlo
   if ((n + 1) % period != 0) return false;
   periods_ = std::min<int64_t>(periods_ + 1, 4095);
   const bool formed = cfg.adapt_en;
-  if (formed) form(dd, dd ? cfg.mu_dd : cfg.mu_cma, delta);
+  if (formed) form(orthogonal, block_mode == CMA ? cfg.mu_cma : cfg.mu_dd, delta);
   gradient_ = TapSet(taps);
   return formed;
 }
 
-void Adapt::form(bool dd, int mu, TapSet& delta) const {
+void Adapt::form(bool orthogonal, int mu, TapSet& delta) const {
   const int taps = params_.taps;
   delta = TapSet(taps);
   for (int o = 0; o < 2; ++o) {
@@ -68,7 +116,7 @@ void Adapt::form(bool dd, int mu, TapSet& delta) const {
       }
     }
   }
-  if (dd) return;
+  if (!orthogonal) return;
 
   // ORTHOGONALITY
   for (int t = 0; t < taps; ++t) {

@@ -45,7 +45,8 @@ extern "C" int pf_model_block(int ctx, int restart, int seq, int cfg0, int cfg1,
   return c.pilot().locked() ? 1 : 0;
 }
 
-// Internal state for reports: 0 locked, 1 swapped, 2 periods ended, 3 slips, 4 pilot position
+// Internal state for reports: 0 locked, 1 swapped, 2 periods ended, 3 slips, 4 pilot position,
+// 5 last block past CMA (LIVE bit 3)
 extern "C" int pf_model_probe(int ctx, int item) {
   const pf::Context& c = context(ctx);
   switch (item) {
@@ -54,6 +55,7 @@ extern "C" int pf_model_probe(int ctx, int item) {
     case 2: return c.adapt().periods_ended();
     case 3: return c.pilot().slip_events();
     case 4: return c.pilot().pilot_position();
+    case 5: return c.adapt().last_past_cma();
     default: return 0;
   }
 }
