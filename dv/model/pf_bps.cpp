@@ -27,15 +27,14 @@ void Bps::restart() {
   }
 }
 
-// Half-turn formats search a half turn, as stated for DP-BPSK and DP-8-QAM
-int Bps::span(int format) { return (format == FMT_QPSK || format == FMT_16QAM) ? 256 : 512; }
+int Bps::step(int format, int phases) { return (half_turn(format) ? 512 : 256) / phases; }
 
 void Bps::process(const Config& cfg, const SymBlock& z, const std::vector<int64_t>& phi, SymBlock& s,
                   SymBlock& d, std::vector<std::vector<int64_t>>& theta) {
   const int syms = params_.syms;
   const int phases = params_.phases;
-  const int step = span(cfg.format) / phases;
-  const int64_t modulus = (1024 / span(cfg.format)) * phases;
+  const int st = step(cfg.format, phases);
+  const int64_t modulus = 4 * phases;
   const int subs = syms >= SUB_SYMS ? syms / SUB_SYMS : 1;
   const int sub_len = syms / subs;
 
@@ -48,7 +47,7 @@ void Bps::process(const Config& cfg, const SymBlock& z, const std::vector<int64_
       // SUB-BLOCK DISTANCES
       std::vector<int64_t> sum(phases, 0);
       for (int b = 0; b < phases; ++b) {
-        const int64_t mb = mod(int64_t(b - phases / 2) * step, 1024);
+        const int64_t mb = mod(int64_t(b - phases / 2) * st, 1024);
         for (int k = j * sub_len; k < (j + 1) * sub_len; ++k) {
           const Cplx r = derot(z[p][k], mb);
           sum[b] += dist(r, Demap::decide(cfg.format, cfg.sym_level, r));
@@ -71,7 +70,7 @@ void Bps::process(const Config& cfg, const SymBlock& z, const std::vector<int64_
       int64_t delta = mod(best - unwrap_[p], phases);
       if (delta >= phases / 2) delta -= phases;
       unwrap_[p] = mod(unwrap_[p] + delta, modulus);
-      const int64_t mu = mod(unwrap_[p] - phases / 2, modulus) * step;
+      const int64_t mu = mod(mod(unwrap_[p] - phases / 2, modulus) * st, 1024);
 
       for (int k = j * sub_len; k < (j + 1) * sub_len; ++k) {
         s[p][k] = derot(z[p][k], mu);

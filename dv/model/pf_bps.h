@@ -16,10 +16,9 @@ class Bps {
                SymBlock& d, std::vector<std::vector<int64_t>>& theta);
 
   int64_t unwrapped(int pol) const { return unwrap_[pol]; }
+  static int step(int format, int phases);  // st, table units between test phases
 
  private:
-  static int span(int format);  // table units covered by the test phases
-
   Params params_;
   std::vector<int64_t> last_sum_[2];
   int64_t unwrap_[2] = {0, 0};
