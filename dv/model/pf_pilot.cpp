@@ -45,7 +45,7 @@ void Pilot::process(const Config& cfg, const SymBlock& s, SymBlock& w, std::vect
     const Cplx in[2] = {s[0][k], s[1][k]};
     Cplx out[2];
     bool is_pilot = false;
-    lane(period, pos, in, out, is_pilot);
+    lane(cfg.format, period, pos, in, out, is_pilot);
     w[0][k] = out[0];
     w[1][k] = out[1];
     pilot[k] = is_pilot;
@@ -53,13 +53,14 @@ void Pilot::process(const Config& cfg, const SymBlock& s, SymBlock& w, std::vect
   count_ = (count_ + syms) % period;
 }
 
-void Pilot::lane(int period, int pos, const Cplx s[2], Cplx w[2], bool& is_pilot) {
+void Pilot::lane(int format, int period, int pos, const Cplx s[2], Cplx w[2], bool& is_pilot) {
   const int next = (qp_ + 1) % period;
+  auto sec = [format](const Cplx& z) { return sector(format, z); };
   w[0] = s[0];
   w[1] = s[1];
 
   if (state_ == HUNT) {
-    const int pair = quad(s[0]) * 4 + quad(s[1]);
+    const int pair = sec(s[0]) * 4 + sec(s[1]);
     if (hunt_count_ < period) {
       score_[pos] = 0;
     } else if (pair == pair_[pos]) {
@@ -79,12 +80,12 @@ void Pilot::lane(int period, int pos, const Cplx s[2], Cplx w[2], bool& is_pilot
 
   if (state_ == VERIFY) {
     if (pos == qp_) {
-      a0_[0] = quad(s[0]);
-      a0_[1] = quad(s[1]);
+      a0_[0] = sec(s[0]);
+      a0_[1] = sec(s[1]);
       a0_valid_ = true;
     } else if (pos == next && a0_valid_) {
-      const int pr_x = (quad(s[0]) - a0_[0]) & 3;
-      const int pr_y = (quad(s[1]) - a0_[1]) & 3;
+      const int pr_x = (sec(s[0]) - a0_[0]) & 3;
+      const int pr_y = (sec(s[1]) - a0_[1]) & 3;
       if (pr_x == 0 && pr_y == 2) {
         swap_ = false;
       } else if (pr_x == 2 && pr_y == 0) {
@@ -109,13 +110,13 @@ void Pilot::lane(int period, int pos, const Cplx s[2], Cplx w[2], bool& is_pilot
   for (int i = 0; i < 2; ++i) w[i] = rotate_back(stream[i], rotation_[i]);
   if (pos == qp_) {
     is_pilot = true;
-    a0_[0] = quad(stream[0]);
-    a0_[1] = quad(stream[1]);
+    a0_[0] = sec(stream[0]);
+    a0_[1] = sec(stream[1]);
     a0_valid_ = true;
   } else if (pos == next) {
     is_pilot = true;
     if (!a0_valid_) return;
-    const bool good = ((quad(stream[0]) - a0_[0]) & 3) == 0 && ((quad(stream[1]) - a0_[1]) & 3) == 2;
+    const bool good = ((sec(stream[0]) - a0_[0]) & 3) == 0 && ((sec(stream[1]) - a0_[1]) & 3) == 2;
     if (!good) {
       if (++bad_frames_ == 4) {
         ++loss_events_;

@@ -26,7 +26,7 @@ class Pilot {
 
  private:
   void enter_hunt();
-  void lane(int period, int pos, const Cplx s[2], Cplx w[2], bool& is_pilot);
+  void lane(int format, int period, int pos, const Cplx s[2], Cplx w[2], bool& is_pilot);
   static Cplx rotate_back(const Cplx& z, int rotation);
 
   Params params_;
