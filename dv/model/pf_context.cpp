@@ -52,9 +52,13 @@ void Context::process(const Config& cfg, int64_t seq, const Block& in) {
   if (adapt_.process(cfg, n, ext, y_, s_, d, theta, delta)) ffe_.schedule(n + cfg.delay(), delta);
 
   // FRAME LOCK AND DEMAPPING
-  std::vector<bool> pilot;
-  pilot_.process(cfg, s_, w_, pilot);
-  demap_.pack(cfg, w_, pilot);
+  pilot_.process(cfg, s_, w_, pilot_lanes_);
+  demap_.pack(cfg, w_, pilot_lanes_);
+}
+
+void Context::demapper_input(SymBlock& symbols, std::vector<bool>& pilot) const {
+  symbols = w_;
+  pilot = pilot_lanes_;
 }
 
 }  // namespace pf

@@ -30,6 +30,8 @@ class Context {
   const SymBlock& ffe_out() const { return y_; }
   const SymBlock& bps_out() const { return s_; }
   const SymBlock& streams() const { return w_; }
+  // Last block as demapped: symbols[stream][lane] after slip correction, pilot[lane] if removed
+  void demapper_input(SymBlock& symbols, std::vector<bool>& pilot) const;
   bool started() const { return started_; }
   int64_t next_seq() const { return next_seq_; }
 
@@ -46,6 +48,7 @@ class Context {
   int64_t blocks_ = 0;
   int64_t next_seq_ = 0;
   SymBlock y_, s_, w_;
+  std::vector<bool> pilot_lanes_;
 };
 
 }  // namespace pf

@@ -32,6 +32,15 @@ Cplx Demap::decide(int format, int64_t level, const Cplx& r) {
   }
 }
 
+Cplx Demap::corner(int format, int64_t level) {
+  switch (format) {
+    case FMT_BPSK: return {level, 0};
+    case FMT_QPSK: return {level, level};
+    case FMT_8QAM: return {3 * level, level};
+    default: return {3 * level, 3 * level};
+  }
+}
+
 int Demap::bits_per_symbol(int format) { return format + 1; }
 
 std::vector<int64_t> Demap::metrics(int format, int64_t level, const Cplx& s) {

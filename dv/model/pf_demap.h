@@ -9,6 +9,7 @@ namespace pf {
 class Demap {
  public:
   static Cplx decide(int format, int64_t level, const Cplx& r);
+  static Cplx corner(int format, int64_t level);  // pilot point C
   static int bits_per_symbol(int format);
   static std::vector<int64_t> metrics(int format, int64_t level, const Cplx& s);
   static int64_t code(int64_t lam, int scale, bool width4);
