@@ -15,7 +15,7 @@ class Foe {
   SymBlock process(const Config& cfg, const SymBlock& y, std::vector<int64_t>& phi);
 
   static int64_t cordic(int64_t x, int64_t y);  // signed 16-bit angle
-  // Term of the statistic for symbol y after prev: w or q with the format's shifts
+  // Statistic term of y after prev, w or q with the format's shifts
   static Cplx term(int format, const Cplx& y, const Cplx& prev);
   static int64_t frequency_of(int format, int64_t angle);
 
