@@ -310,7 +310,8 @@ Negation saturates to 22 bits.
 
 Radius-directed error, for both outputs: with ``m`` as above, the ring
 ``r`` is the entry of the format's ring list below whose radius
-``rad(r) = (r*L*L) >>> 8`` is nearest to ``m``, the smaller ring on a tie,
+``rad(r) = (r*L*L) >>> 8`` is nearest to ``m`` (smallest ``|rad(r) - m|``), the
+smaller ring on a tie,
 and ``e = sat(rnd(y*(rad(r) - m), 6), 12)`` component by component. ``L`` is
 ``sym_level``. The ring lists, in units of ``L^2``, are 1 for DP-BPSK, 2 for
 DP-QPSK, 2 and 10 for DP-8-QAM, and 2, 10 and 18 for DP-16-QAM.
@@ -448,7 +449,7 @@ means sector.
 HUNT. Each frame position has a score (0 to 15) and the last quadrant pair
 seen there. The hunt count ``h`` is the number of lanes processed since HUNT
 was entered. If ``h < N`` the position is new: its quadrant pair is stored
-and its score set to 0. Otherwise a hit is ``quad(s_X)`` and ``quad(s_Y)``
+and its score set to 0. Otherwise a hit is ``sec(s_X)`` and ``sec(s_Y)``
 both equal to the stored pair. A hit adds one to the score (saturating at 15)
 and a miss sets it to 0. The quadrant pair is then stored. When the score
 reaches 8 the position becomes the pilot position ``qp`` and the state becomes
@@ -457,7 +458,7 @@ position is new again when HUNT is entered.
 
 VERIFY. At position ``qp`` the quadrants ``a0_X``, ``a0_Y`` are recorded. At
 position ``qp+1`` (mod ``N``), if ``a0`` was recorded in this state, with
-``pr_o = (quad(s_o) - a0_o) mod 4``:
+``pr_o = (sec(s_o) - a0_o) mod 4``:
 
 - ``pr_X = 0`` and ``pr_Y = 2``: no swap.
 - ``pr_X = 2`` and ``pr_Y = 0``: swap.
@@ -470,7 +471,7 @@ output Y for stream X when swapped). The lock-acquired event is raised.
 LOCKED. Streams are ``(w_X, w_Y) = (s_X, s_Y)``, or ``(s_Y, s_X)`` when
 swapped. At position ``qp`` the quadrants ``a0`` of both streams are recorded.
 At position ``qp+1`` the frame is good when
-``(quad(w_X) - a0_X) mod 4 = 0`` and ``(quad(w_Y) - a0_Y) mod 4 = 2``. A bad
+``(sec(w_X) - a0_X) mod 4 = 0`` and ``(sec(w_Y) - a0_Y) mod 4 = 2``. A bad
 frame adds one to the bad-frame count and the fourth consecutive bad frame
 enters HUNT from the next lane on (lock-lost event). A good frame clears the
 count and, for each stream whose ``a0`` differs from its rotation, checks the
