@@ -833,7 +833,7 @@ copy with the same layout.
      - LIVE
      - RO
      - 0
-     - [0] draining, [1] locked, [2] swapped, [3] the context's last adapted block was past CMA (decision- or radius-directed),
+     - [0] draining, [1] locked, [2] swapped, [3] the context's last processed block was past CMA (decision- or radius-directed, whatever adapt_en),
        [15:8] epoch, [19:16] generation, [30:24] update delay ``D``
    * - 0x20 to 0x2C
      - ACT_CFG0 to ACT_CFG3
