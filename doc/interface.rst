@@ -371,13 +371,18 @@ clipping at the recommended ``sym_level`` of 128.
      - sum of ``q``
      - ``a_b >>> 2``
 
-The average is ``A_b = A_(b-1) + ((S_b - A_(b-1)) >>> foe_alpha)`` on 20 bits,
-with ``A`` zero before the restart block. The angle ``a_b`` of ``A_b`` is
-found by the vectoring CORDIC below, and the frequency ``f_b`` (16-bit
-turns per symbol) is taken from it as the table above gives, or is zero when
-``foe_en`` is clear.
+The average carries ``foe_alpha`` fraction bits, so a small statistic is
+neither lost nor biased by the shift::
 
-CORDIC, on 23-bit signed ``X = A.re``, ``Y = A.im`` and 16-bit angle ``a``:
+  A_b = A_(b-1) - (A_(b-1) >>> foe_alpha) + S_b        component by component, 34 bits
+  M_b = A_b >>> foe_alpha
+
+with ``A`` zero before the restart block. The angle ``a_b`` of ``M_b`` is
+found by the vectoring CORDIC below, and is 0 when both components of
+``M_b`` are 0. The frequency ``f_b`` (16-bit turns per symbol) is taken from
+the angle as the table above gives, or is zero when ``foe_en`` is clear.
+
+CORDIC, on 23-bit signed ``X = M.re``, ``Y = M.im`` and 16-bit angle ``a``:
 
 - If ``X < 0``: ``X = -X``, ``Y = -Y``, ``a = 32768``. Else ``a = 0``.
 - For ``i`` = 0 to 13: if ``Y >= 0`` then ``X, Y = X + (Y >>> i), Y - (X >>> i)``
