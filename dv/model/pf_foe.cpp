@@ -76,9 +76,12 @@ SymBlock Foe::process(const Config& cfg, const SymBlock& y, std::vector<int64_t>
   }
 
   // AVERAGE AND ANGLE
-  average_.re = average_.re + shr(stat.re - average_.re, cfg.foe_alpha);
-  average_.im = average_.im + shr(stat.im - average_.im, cfg.foe_alpha);
-  frequency_ = cfg.foe_en ? frequency_of(cfg.format, cordic(average_.re, average_.im)) : 0;
+  average_.re = average_.re - shr(average_.re, cfg.foe_alpha) + stat.re;
+  average_.im = average_.im - shr(average_.im, cfg.foe_alpha) + stat.im;
+  const int64_t mean_re = shr(average_.re, cfg.foe_alpha);
+  const int64_t mean_im = shr(average_.im, cfg.foe_alpha);
+  const int64_t angle = (mean_re == 0 && mean_im == 0) ? 0 : cordic(mean_re, mean_im);
+  frequency_ = cfg.foe_en ? frequency_of(cfg.format, angle) : 0;
 
   // PHASE RAMP
   phi.assign(syms, 0);

@@ -176,6 +176,36 @@ void test_foe() {
     foe.process(cfg, y, phi);
     check_point(foe.average(), expected[format], "block statistic per format");
   }
+
+  // The average keeps foe_alpha fraction bits: 35 - (35 >>> 3) = 31, -5 - (-5 >>> 3) = -4
+  {
+    Config cfg;
+    cfg.format = FMT_QPSK;
+    cfg.foe_alpha = 3;
+    cfg.foe_en = true;
+    SymBlock y(2, std::vector<Cplx>(8));
+    for (int k = 0; k < 8; ++k) y[0][k] = pattern[FMT_QPSK][k % 2];
+    Foe foe(params);
+    std::vector<int64_t> phi;
+    foe.process(cfg, y, phi);
+    check_point(foe.average(), {35, -5}, "average after the restart block");
+    SymBlock silent(2, std::vector<Cplx>(8));
+    foe.process(cfg, silent, phi);
+    check_point(foe.average(), {31, -4}, "average decays by its own shift");
+  }
+
+  // A zero mean gives angle 0, not the CORDIC's answer for (0, 0)
+  {
+    Config cfg;
+    cfg.format = FMT_16QAM;
+    cfg.foe_alpha = 4;
+    cfg.foe_en = true;
+    SymBlock silent(2, std::vector<Cplx>(8));
+    Foe foe(params);
+    std::vector<int64_t> phi;
+    foe.process(cfg, silent, phi);
+    check(foe.frequency() == 0, "zero mean gives zero frequency", 0, foe.frequency());
+  }
 }
 
 // RADIUS-DIRECTED RINGS AND ERROR
