@@ -18,10 +18,20 @@ def q_function(x):
 
 def awgn_ber(fmt, snr_db):
     snr = 10 ** (snr_db / 10)
+    if fmt == "bpsk":
+        return q_function(math.sqrt(2 * snr))
     if fmt == "qpsk":
         return q_function(math.sqrt(snr))
+    if fmt == "8qam":
+        a = math.sqrt(snr / 3)
+        return (5 * q_function(a) + 2 * q_function(3 * a) - q_function(5 * a)) / 6
     a = math.sqrt(snr / 5)
     return (3 * q_function(a) + 2 * q_function(3 * a) - q_function(5 * a)) / 4
+
+
+def turns(fmt):
+    """Quarter turns that map the constellation onto itself."""
+    return (0, 2) if fmt in model.HALF_TURN else (0, 1, 2, 3)
 
 
 def parser():
@@ -40,6 +50,8 @@ def parser():
     group.add_argument("--no-foe", action="store_true")
     group.add_argument("--no-adapt", action="store_true")
     group.add_argument("--sym-level", type=float, help="default: FFE gain times the generator's level")
+    group.add_argument("--cma-radius", type=float, help="default: E|a|^4 / E|a|^2 / 256 at sym_level")
+    group.add_argument("--rde", action="store_true", help="radius-directed instead of decision-directed after CMA")
     group.add_argument("--warmup", type=int, help="blocks left out of the count (default: CMA time + 768)")
     group.add_argument("--adc", action="store_true", help="feed the rounded 8-bit samples")
     return p
@@ -51,22 +63,23 @@ def align_without_pilots(out, tx, fmt, level):
     best = None
     for swap in (False, True):
         streams = out[::-1] if swap else out
-        turns = [min(range(4), key=lambda r: np.sum(model.decide(streams[o] * 1j ** r, fmt, level) != sent[o]))
-                 for o in range(2)]
-        fixed = np.stack([streams[o] * 1j ** turns[o] for o in range(2)])
+        chosen = [min(turns(fmt), key=lambda r: np.sum(model.decide(streams[o] * 1j ** r, fmt, level) != sent[o]))
+                  for o in range(2)]
+        fixed = np.stack([streams[o] * 1j ** chosen[o] for o in range(2)])
         errors = np.sum(model.decide(fixed, fmt, level) != sent)
         if best is None or errors < best[0]:
-            best = (errors, fixed, swap, turns)
+            best = (errors, fixed, swap, chosen)
     return best[1:]
 
 
-def slipped(out, tx, span=64):
-    """Marks stretches of span symbols whose most common best quarter turn is not zero."""
-    turns = np.argmin(np.abs(out[:, None] * (1j ** np.arange(4))[:, None] - tx[:, None]), axis=1)
+def slipped(out, tx, fmt, span=64):
+    """Marks stretches of span symbols whose most common best turn is not zero."""
+    candidates = np.array(turns(fmt))
+    best = candidates[np.argmin(np.abs(out[:, None] * (1j ** candidates)[:, None] - tx[:, None]), axis=1)]
     mask = np.zeros(out.shape, bool)
     for o in range(2):
         for start in range(0, out.shape[1], span):
-            stretch = turns[o, start:start + span]
+            stretch = best[o, start:start + span]
             mask[o, start:start + span] = np.argmax(np.bincount(stretch, minlength=4)) != 0
     return mask
 
@@ -79,8 +92,8 @@ def run(args):
         format=args.format, syms=args.syms_per_block, taps=args.taps, phases=args.phases,
         groups=args.groups, upd_log2=args.upd_log2, mu_cma=args.mu_cma, mu_dd=args.mu_dd,
         adapt_en=not args.no_adapt, cma_periods=args.cma_periods,
-        cma_radius=model.cma_radius(args.format, level), sym_level=level,
-        foe_alpha=args.foe_alpha, foe_en=not args.no_foe, pilot_period=args.pilot_period)
+        cma_radius=args.cma_radius or model.cma_radius(args.format, level), sym_level=level,
+        foe_alpha=args.foe_alpha, foe_en=not args.no_foe, pilot_period=args.pilot_period, rde=args.rde)
     generated = time.time()
 
     # RECEIVER
@@ -105,15 +118,15 @@ def run(args):
     bits = capture.bits[:, sent[keep]]
     note = ""
     if not args.pilot_period:
-        out, swap, turns = align_without_pilots(out, tx, args.format, level)
-        note = f" (aligned by the sent data: swap {swap}, quarter turns {turns})"
+        out, swap, rotations = align_without_pilots(out, tx, args.format, level)
+        note = f" (aligned by the sent data: swap {swap}, quarter turns {rotations})"
 
     # RESULTS
     decided = (model.metrics(out, args.format, level) < 0).astype(np.uint8)
     errors = int(np.sum(decided != bits))
     total = bits.size
     ber = errors / max(total, 1)
-    slip = slipped(out, tx)
+    slip = slipped(out, tx, args.format)
     gain = np.real(np.vdot(tx[~slip], out[~slip])) / np.vdot(tx[~slip], tx[~slip]).real
     snr = 10 * np.log10(np.mean(np.abs(gain * tx[~slip]) ** 2) / np.mean(np.abs(out - gain * tx)[~slip] ** 2))
     events = receiver.lock.events if receiver.lock else []

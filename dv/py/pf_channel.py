@@ -10,7 +10,7 @@ import numpy as np
 # CONSTELLATIONS
 BITS_PER_SYMBOL = {"bpsk": 1, "qpsk": 2, "8qam": 3, "16qam": 4}
 LEVEL = {"bpsk": 1.0, "qpsk": 1 / np.sqrt(2), "8qam": 1 / np.sqrt(6), "16qam": 1 / np.sqrt(10)}
-CORNER = {"bpsk": 1 + 1j, "qpsk": 1 + 1j, "8qam": 1 + 1j, "16qam": 3 + 3j}
+CORNER = {"bpsk": 1 + 0j, "qpsk": 1 + 1j, "8qam": 3 + 1j, "16qam": 3 + 3j}
 PAIR_LEVEL = np.array([1, 3, -1, -3])  # indexed by 2*b0 + b1
 
 SPS = 2
@@ -116,6 +116,8 @@ def generate(args):
     guard = args.rrc_span + 8
     guard_symbols = map_bits(rng_guard.integers(0, 2, size=(2, 2 * guard, k)), fmt)
     padded = np.concatenate([guard_symbols[:, :guard], symbols, guard_symbols[:, guard:]], axis=1)
+    if args.elliptical:
+        padded = np.stack([padded[0] + 1j * padded[1], 1j * padded[0] + padded[1]]) / np.sqrt(2)
     upsampled = np.zeros((2, SPS * padded.shape[1]), complex)
     upsampled[:, ::SPS] = padded
     field = filter_pair(upsampled, taps)
@@ -160,15 +162,18 @@ def generate(args):
     window = slice(start, start + SPS * count)
     rx = filter_pair(field + noise, taps)[:, window]
     noise_rx = filter_pair(noise, taps)[:, window]
+    step = -1 if fmt in ("bpsk", "8qam") else 1j  # the format's symmetry angle
     for slip in args.slips:
-        rx[:, SPS * slip:] *= 1j
-        noise_rx[:, SPS * slip:] *= 1j
+        rx[:, SPS * slip:] *= step
+        noise_rx[:, SPS * slip:] *= step
     if args.pol_swap:
         rx = np.stack([rx[1], -rx[0]])
         noise_rx = np.stack([noise_rx[1], -noise_rx[0]])
 
     # ADC
     amplitude = SATURATE_AMPLITUDE if args.saturate else args.amplitude
+    if args.level_adc and not args.saturate:
+        amplitude = args.level_adc / LEVEL[fmt] * np.sqrt(np.mean(np.abs(rx) ** 2) / 2)
     scale = amplitude / np.sqrt(np.mean(np.abs(rx) ** 2) / 2)
     rx = rx * scale
     adc_i = np.clip(np.round(rx.real), -128, 127).astype(np.int8)
@@ -262,9 +267,13 @@ def add_arguments(p):
                    help="turns per second of the Stokes vector about a random axis")
     p.add_argument("--pilot-period", type=int, default=0, help="0 (off) or 40..256 symbols")
     p.add_argument("--pilot-offset", type=int, default=0)
-    p.add_argument("--slips", type=int, nargs="*", default=[], help="symbols where a +90 degree step starts")
+    p.add_argument("--slips", type=int, nargs="*", default=[], help="symbols where a +90 degree step (half turn for bpsk and 8qam) starts")
     p.add_argument("--pol-swap", action="store_true")
+    p.add_argument("--elliptical", action="store_true",
+                   help="send x = (a + jb)/sqrt(2), y = (ja + b)/sqrt(2) from the two streams a, b")
     p.add_argument("--amplitude", type=float, default=32.0, help="RMS per real component in ADC units")
+    p.add_argument("--level-adc", type=float,
+                   help="constellation level L in ADC units, in place of --amplitude")
     p.add_argument("--saturate", action="store_true", help=f"drive the ADC into clipping (RMS {SATURATE_AMPLITUDE:g})")
     p.add_argument("--rolloff", type=float, default=0.1)
     p.add_argument("--rrc-span", type=int, default=32, help="filter span in symbols")

@@ -5,6 +5,12 @@ import numpy as np
 FFE_GAIN = 2.0 ** (10 - 8)  # multiplier 1.0 is 2**10, accumulator shifted by 8
 QUARTER = np.pi / 2
 
+FORMATS = ("bpsk", "qpsk", "8qam", "16qam")
+HALF_TURN = ("bpsk", "8qam")
+FORMAT_CODE = {fmt: code for code, fmt in enumerate(FORMATS)}
+RINGS = {"bpsk": [1], "qpsk": [2], "8qam": [2, 10], "16qam": [2, 10, 18]}  # units of level^2
+MOMENT = {"bpsk": 1.0, "qpsk": 2.0, "8qam": 52 / 6, "16qam": 13.2}        # E|a|^4 / E|a|^2 over level^2
+
 HUNT, VERIFY, LOCKED = range(3)
 
 
@@ -28,6 +34,7 @@ class Settings:
     foe_alpha: int = 10
     foe_en: bool = True
     pilot_period: int = 0
+    rde: bool = False
 
     @property
     def delay(self):
@@ -42,40 +49,70 @@ class Settings:
         return (self.taps - 1) // 2
 
     @property
+    def symmetry(self):
+        """Rotation angle that maps the constellation onto itself."""
+        return 2 * QUARTER if self.format in HALF_TURN else QUARTER
+
+    @property
+    def power(self):
+        return 2 if self.format in HALF_TURN else 4
+
+    @property
     def lag(self):
         """Output symbol k of block n is ingress symbol n*P + k - lag."""
         return self.centre // 2
 
 
 def cma_radius(fmt, level):
-    moment = {"qpsk": 2.0, "16qam": 13.2}[fmt]  # E|s|^4 / E|s|^2 in units of level^2
-    return moment * level ** 2 / 256
+    return MOMENT[fmt] * level ** 2 / 256
 
 
 # DECISIONS AND METRICS
 def decide(r, fmt, level):
-    def component(x):
-        magnitude = level if fmt == "qpsk" else np.where(np.abs(x) > 2 * level, 3 * level, level)
+    def two(x):
+        return np.where(x >= 0, level, -level)
+
+    def four(x):
+        magnitude = np.where(np.abs(x) > 2 * level, 3 * level, level)
         return np.where(x >= 0, magnitude, -magnitude)
-    return component(r.real) + 1j * component(r.imag)
+    if fmt == "bpsk":
+        return two(r.real) + 0j
+    if fmt == "qpsk":
+        return two(r.real) + 1j * two(r.imag)
+    if fmt == "8qam":
+        return four(r.real) + 1j * two(r.imag)
+    return four(r.real) + 1j * four(r.imag)
 
 
 def metrics(s, fmt, level):
     """Max-log metrics in units of 4L/sigma^2, bits in output order, last axis."""
     x, y = s.real, s.imag
-    if fmt == "qpsk":
-        return np.stack([x, y], axis=-1)
 
     def g0(v):
         return np.where(np.abs(v) <= 2 * level, v, 2 * (v - np.sign(v) * level))
 
     def g1(v):
         return 2 * level - np.abs(v)
-    return np.stack([g0(x), g1(x), g0(y), g1(y)], axis=-1)
+    columns = {"bpsk": [x], "qpsk": [x, y], "8qam": [g0(x), g1(x), y], "16qam": [g0(x), g1(x), g0(y), g1(y)]}
+    return np.stack(columns[fmt], axis=-1)
 
 
 def quadrant(z):
     return np.where(z.real >= 0, np.where(z.imag >= 0, 0, 3), np.where(z.imag >= 0, 1, 2))
+
+
+def sector(z, fmt):
+    """Pilot detection sector: the quadrant, or 0 and 2 by the sign of re for the half-turn formats."""
+    if fmt in HALF_TURN:
+        return np.where(z.real >= 0, 0, 2)
+    return quadrant(z)
+
+
+def ring_radius(m, fmt, level):
+    """Radius of the ring nearest to m = |y|^2/256, the smaller one on a tie."""
+    radii = np.array(RINGS[fmt]) * level ** 2 / 256
+    nearest = np.argmin(np.abs(m[..., None] - radii), axis=-1)
+    return radii[nearest]
 
 
 # PILOT LOCK
@@ -177,8 +214,8 @@ class PilotLock:
 class Receiver:
     def __init__(self, settings):
         cfg = self.cfg = settings
-        if cfg.format not in ("qpsk", "16qam"):
-            raise ValueError(f"format {cfg.format} is not modelled")
+        if cfg.format not in FORMATS:
+            raise ValueError(f"unknown format {cfg.format}")
         if cfg.groups < 1:
             raise ValueError("a context without groups processes no blocks")
         self.taps = np.zeros((2, 2, cfg.taps), complex)
@@ -190,7 +227,7 @@ class Receiver:
         self.last_output = np.zeros(2, complex)
         self.foe_average = 0.0
         self.carrier = 0.0
-        test = (np.arange(cfg.phases) - cfg.phases // 2) * QUARTER / cfg.phases
+        test = (np.arange(cfg.phases) - cfg.phases // 2) * cfg.symmetry / cfg.phases
         self.test_phasors = np.exp(-1j * test)
         self.previous_distance = np.zeros((2, cfg.phases))
         self.unwrap = np.full(2, cfg.phases // 2)
@@ -209,10 +246,10 @@ class Receiver:
         cfg = self.cfg
         previous = np.concatenate([self.last_output[:, None], y[:, :-1]], axis=1)
         self.last_output = y[:, -1].copy()
-        v = y * np.conj(previous) / 64
-        statistic = np.sum((v * v / 512) ** 2 / 512)
+        v = y * np.conj(previous)
+        statistic = np.sum(v ** cfg.power)
         self.foe_average += (statistic - self.foe_average) / 2 ** cfg.foe_alpha
-        frequency = np.angle(self.foe_average) / 4 if cfg.foe_en else 0.0
+        frequency = np.angle(self.foe_average) / cfg.power if cfg.foe_en else 0.0
         phase = self.carrier + frequency * np.arange(1, cfg.syms + 1)
         self.carrier = np.angle(np.exp(1j * (self.carrier + cfg.syms * frequency)))
         return y * np.exp(-1j * phase), phase
@@ -234,17 +271,24 @@ class Receiver:
                     delta -= cfg.phases
                 self.unwrap[pol] = (self.unwrap[pol] + delta) % steps
                 unwrapped = (self.unwrap[pol] - cfg.phases // 2) % steps
-                angle[pol, j * cfg.sub_syms:(j + 1) * cfg.sub_syms] = unwrapped * 2 * np.pi / steps
+                angle[pol, j * cfg.sub_syms:(j + 1) * cfg.sub_syms] = unwrapped * cfg.symmetry / cfg.phases
         return z * np.exp(-1j * angle), angle
 
     def adapt(self, y, s, theta, windows, cma):
         cfg = self.cfg
         k = self.adapted
+        # DP-BPSK keeps the orthogonality constraint in every mode
+        constrained = cma or cfg.format == "bpsk"
         if cma:
             error = np.zeros((2, k.size), complex)
             error[0] = y[0, k] * (cfg.cma_radius - np.abs(y[0, k]) ** 2 / 256) / 64
+        elif cfg.rde:
+            m = np.abs(y[:, k]) ** 2 / 256
+            error = y[:, k] * (ring_radius(m, cfg.format, cfg.sym_level) - m) / 64
         else:
             error = (decide(s[:, k], cfg.format, cfg.sym_level) - s[:, k]) * np.exp(1j * theta[:, k])
+        if constrained:
+            error[1] = 0
         self.gradient += np.einsum("os,ist->oit", error, np.conj(windows[:, k]))
 
         n = self.block_index
@@ -253,7 +297,7 @@ class Receiver:
         if cfg.adapt_en:
             mu = cfg.mu_cma if cma else cfg.mu_dd
             delta = self.gradient * 2.0 ** -(mu + 20)
-            if cma:
+            if constrained:
                 delta[1, 1] = np.conj(delta[0, 0, ::-1])
                 delta[1, 0] = -np.conj(delta[0, 1, ::-1])
             target = n + cfg.delay
@@ -278,11 +322,11 @@ class Receiver:
         removed = np.zeros(cfg.syms, bool)
         locked = np.zeros(cfg.syms, bool)
         if self.lock:
-            quadrants = quadrant(s).T.tolist()
+            quadrants = sector(s, cfg.format).T.tolist()
             for k in range(cfg.syms):
                 output[0, k], output[1, k], removed[k] = self.lock.lane(s[0, k], s[1, k], tuple(quadrants[k]))
                 locked[k] = self.lock.state == LOCKED
         self.block_index += 1
         return {"y": y, "s": s, "output": output, "removed": removed, "locked": locked,
                 "metrics": metrics(output, cfg.format, cfg.sym_level), "cma": cma,
-                "frequency": np.angle(self.foe_average) / 4}
+                "frequency": np.angle(self.foe_average) / cfg.power}

@@ -48,6 +48,33 @@ check("received pilots decide to the corner", np.array_equal(
     channel.decide_bits(capture.symbols[:, expected], "16qam")))
 check("pilots carry no bits", not capture.bits[:, capture.pilot].any())
 
+# CORNER POINTS AND 8-QAM LABELS
+for fmt, corner in (("bpsk", 1), ("qpsk", 1 + 1j), ("8qam", 3 + 1j), ("16qam", 3 + 3j)):
+    args = channel.parse(["--format", fmt, "--blocks", "8", "--pilot-period", "40", "--seed", "6"])
+    capture = channel.generate(args)
+    first = np.flatnonzero(capture.pilot)[0]
+    sent = capture.symbols[:, first:first + 2] / channel.LEVEL[fmt]
+    check(f"{fmt} pilots (C, C) and (C, -C)", np.allclose(sent, [[corner, corner], [corner, -corner]]))
+
+labels = {(-3, 1): "110", (-1, 1): "100", (1, 1): "000", (3, 1): "010",
+          (-3, -1): "111", (-1, -1): "101", (1, -1): "001", (3, -1): "011"}
+grid = channel.map_bits(np.array([[int(c) for c in label] for label in labels.values()]), "8qam")
+check("8qam grid and labels", np.allclose(grid / channel.LEVEL["8qam"], [x + 1j * y for x, y in labels]))
+check("8qam unit energy", abs(np.mean(np.abs(grid) ** 2) - 1) < 1e-12)
+
+# LEVEL IN ADC UNITS
+args = channel.parse(["--format", "16qam", "--blocks", "16", "--level-adc", "20", "--seed", "2"])
+capture = channel.generate(args)
+check("level in ADC units", abs(capture.meta["level_adc"] - 20) < 1e-9)
+
+# ELLIPTICAL POLARIZATION
+args = channel.parse(["--format", "bpsk", "--blocks", "16", "--elliptical", "--seed", "8"])
+capture = channel.generate(args)
+x, y = centres(capture)
+a, b = capture.symbols
+check("elliptical state", np.allclose(x, (a + 1j * b) / np.sqrt(2), atol=0.05)
+      and np.allclose(y, (1j * a + b) / np.sqrt(2), atol=0.05))
+
 # POLARIZATION SWAP AND SLIP
 args = channel.parse(["--blocks", "32", "--pol-swap", "--slips", "300", "--seed", "4"])
 capture = channel.generate(args)
