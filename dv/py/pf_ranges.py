@@ -1,0 +1,110 @@
+#!/usr/bin/env python3
+import argparse
+import contextlib
+import json
+import os
+import shlex
+import sys
+import time
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import pf_accuracy  # noqa: E402
+
+CLOCK_HZ = 425e6
+CHANNEL = "--pilot-period 64 --linewidth-hz 1e5 --freq-offset-hz 5e6 --blocks 4000 --seed 1"
+FORMATS = {
+    # format: (generator options, receiver options, SNR with errors to compare, SNR with margin)
+    "qpsk": ("--format qpsk --level-adc 32", "--mu-cma 4 --mu-dd 3 --cma-periods 64", 11, 14),
+    # The frequency estimate stays off for DP-16-QAM, because its average is
+    # biased by the floor of the shift at the recommended level.
+    "16qam": ("--format 16qam --level-adc 20", "--mu-cma 7 --mu-dd 4 --cma-periods 64 --no-foe", 20, 24),
+}
+
+
+def cases():
+    for fmt in FORMATS:
+        for groups in (1, 8):
+            for dgd in (10, 50):
+                for sop in (10e3, 100e3):
+                    yield fmt, groups, dgd, sop
+
+
+def options(fmt, groups, dgd, sop, snr):
+    generator, receiver, _, _ = FORMATS[fmt]
+    baud = CLOCK_HZ * 4 * groups
+    channel = (f"{generator} {CHANNEL} --baud {baud:g} --dgd-ps {dgd:g} --sop-rate-hz {sop:g} --snr-db {snr:g}")
+    return channel, f"--groups {groups} {receiver}"
+
+
+def run(name, argv, folder):
+    log = os.path.join(folder, name + ".log")
+    with open(log, "w") as f, contextlib.redirect_stdout(f):
+        try:
+            status = pf_accuracy.main(argv)
+        except Exception as error:  # a crash is a failed run, logged with the rest
+            print(f"FAIL: {type(error).__name__}: {error}")
+            status = 1
+    try:
+        with open(os.path.join(folder, name + ".accuracy.json")) as f:
+            result = json.load(f)
+    except (OSError, ValueError):
+        result = None
+    return status, result, log
+
+
+def main(argv=None):
+    p = argparse.ArgumentParser(description="DGD, SOP rotation and context size ranges on both models")
+    p.add_argument("--driver", required=True)
+    p.add_argument("--out", required=True, help="folder for vectors, logs and the summary")
+    args = p.parse_args(argv)
+    os.makedirs(args.out, exist_ok=True)
+    begin = time.time()
+
+    rows = []
+    failed = []
+    for fmt, groups, dgd, sop in cases():
+        case = f"{fmt}-g{groups}-dgd{dgd}-sop{sop / 1e3:g}k"
+        verdicts, locks, figures = {}, {}, {}
+        for kind, snr in (("compare", FORMATS[fmt][2]), ("margin", FORMATS[fmt][3])):
+            name = f"{case}-{kind}"
+            channel, receiver = options(fmt, groups, dgd, sop, snr)
+            argv_run = shlex.split(f"{channel} {receiver} --driver {args.driver} --label {name} "
+                                   f"--no-snr-bound --out {os.path.join(args.out, name)}")
+            started = time.time()
+            status, result, log = run(name, argv_run, args.out)
+            seconds = time.time() - started
+            if result is None:
+                verdicts[kind] = locks[kind] = False
+                figures[kind] = f"{snr:g} dB: no result, see {log}"
+                print(f"{name}: fail {figures[kind]}")
+                continue
+            fl, fx = result["float"], result["fixed"]
+            locks[kind] = not any("lock" in failure for failure in result["failures"])
+            verdicts[kind] = status == 0
+            figures[kind] = (f"{snr:g} dB: float {fl['errors']}/{fl['bits']} {fl['snr_db']:.2f} dB, "
+                             f"fixed {fx['errors']}/{fx['bits']} {fx['snr_db']:.2f} dB, "
+                             f"{'locked' if locks[kind] else 'lock lost'}, {seconds:.0f} s")
+            print(f"{name}: {'pass' if verdicts[kind] else 'fail'} {figures[kind]}")
+            print(f"  channel options: {channel}")
+            print(f"  receiver options: {receiver}")
+        # Lock must hold in both runs, and the BER must agree in at least one.
+        passed = all(locks.values()) and any(verdicts.values())
+        rows.append({"case": case, "passed": passed, "verdicts": verdicts, "locked": locks, "figures": figures})
+        if not passed:
+            failed.append(case)
+
+    with open(os.path.join(args.out, "summary.json"), "w") as f:
+        json.dump(rows, f, indent=2)
+        f.write("\n")
+    for row in rows:
+        print(f"{row['case']:24s} {'PASS' if row['passed'] else 'FAIL'}  " + " | ".join(row["figures"].values()))
+    print(f"{len(rows) - len(failed)} of {len(rows)} cases passed in {time.time() - begin:.0f} s")
+    if failed:
+        print("FAIL: " + " ".join(failed))
+        return 1
+    print("PASS")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
