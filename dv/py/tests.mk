@@ -23,21 +23,21 @@ $(PF_ACCURACY_DRIVER): $(PF_ACCURACY_SOURCES) $(wildcard dv/model/*.h)
 # ACCURACY AGAINST THE FLOATING-POINT MODEL
 # DP-16-QAM at 6.8 GBd (16 slots), 500 kHz linewidth, 50 ps DGD, at the Es/N0
 # where the floating-point model gives a BER of 2.0e-2, about 1.1 million bits
-# after 1,024 warm-up blocks. accuracy-model keeps the frequency estimate off
-# and accuracy-model-foe runs it with foe_alpha 10.
+# after 1,024 warm-up blocks. accuracy-model runs the frequency estimate with
+# foe_alpha 10, and accuracy-model-nofoe runs the same channel with it off.
 PF_ACCURACY_CHANNEL := --format 16qam --blocks 5500 --pilot-period 64 --snr-db 14.2 --dgd-ps 50 \
   --linewidth-hz 5e5 --level-adc 20 --seed 1
 PF_ACCURACY_RECEIVER := --groups 4 --mu-cma 7 --mu-dd 4 --cma-periods 16 --foe-alpha 10 --upd-log2 4 \
   --sym-level 128 --cma-radius 845 --llr-scale 16
 
-.PHONY: accuracy-model accuracy-model-foe channel-ranges
+.PHONY: accuracy-model accuracy-model-nofoe channel-ranges
 accuracy-model: $(PF_ACCURACY_DRIVER)
 	$(PF_PY_ENV) $(PYTHON) dv/py/pf_accuracy.py --driver $< $(PF_ACCURACY_CHANNEL) $(PF_ACCURACY_RECEIVER) \
-	  --no-foe --label accuracy-model --out $(BUILD_DIR)/accuracy-model/16qam
+	  --label accuracy-model --out $(BUILD_DIR)/accuracy-model/16qam
 
-accuracy-model-foe: $(PF_ACCURACY_DRIVER)
+accuracy-model-nofoe: $(PF_ACCURACY_DRIVER)
 	$(PF_PY_ENV) $(PYTHON) dv/py/pf_accuracy.py --driver $< $(PF_ACCURACY_CHANNEL) $(PF_ACCURACY_RECEIVER) \
-	  --label accuracy-model-foe --out $(BUILD_DIR)/accuracy-model/16qam-foe
+	  --no-foe --label accuracy-model-nofoe --out $(BUILD_DIR)/accuracy-model/16qam-nofoe
 
 # CHANNEL RANGES
 # DP-QPSK and DP-16-QAM at 10 and 50 ps DGD, 10 and 100 kHz SOP rotation, on
