@@ -26,7 +26,7 @@ package pf_pkg;
   localparam int unsigned UPDATE_ROUNDS = 2;  // R in D = k*R
   localparam int unsigned ADAPT_SYMS = 4;  // S, adapted symbols per polarization per block
   localparam int unsigned SUB_SYMS = 8;  // BPS sub-block
-  localparam logic [3:0] FORMATS_BUILT = 4'b0010;  // bit per pf_format_e value
+  localparam logic [3:0] FORMATS_BUILT = 4'b1111;  // bit per pf_format_e value
 
   // DERIVED SIZES
   localparam int unsigned POLS = 2;
