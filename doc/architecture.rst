@@ -105,6 +105,57 @@ Block ``n + D`` of a context is issued at least ``32*R = 64`` cycles after
 block ``n``, even when the context owns every slot. An update written by cycle
 ``t0 + 60`` is therefore in the pending store before its target is issued.
 
+Context store
+-------------
+
+The context store keeps three kinds of per-context state: the stored taps and
+the FFE tail in flops, and up to ``PENDING`` tap updates per context, whose
+tags (valid, target, generation) are flops and whose deltas sit in a RAM.
+Consecutive blocks of one context can be issued in consecutive cycles, so
+every read-modify-write of this state closes in one stage, and the stage
+before it receives the result of the block one cycle ahead by forwarding.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+     - Work
+   * - ``t0 + 1``
+     - tag
+     - copy the context's pending tags and read pointer
+   * - ``t0 + 2``
+     - check
+     - compare the head tag with the block, pop or flush, start the delta
+       read, and read the context's taps and tail
+   * - ``t0 + 3``
+     - merge
+     - add the delta to the taps with saturation, write taps and tail back
+   * - ``t0 + 4``
+     - output
+     - descriptor, extended samples and multiplier taps to the FFE
+
+Two forwarding paths keep the state exact:
+
+- The check stage takes the read pointer and the popped or flushed entries
+  of the block checked in the previous cycle when it has the same context,
+  because the tag copy was made before that pop.
+- The taps and tail read in the check stage take the merge result of the
+  block one cycle ahead when it has the same context. Every block writes its
+  taps back, changed or not, so the forwarded value is always the current
+  one.
+
+A block two or more cycles behind reads the registers after the write and
+needs no forwarding. Pushes that land after a block copied its tags can only
+target later blocks, so the copy never misses the block's own update.
+
+Updates from ``pf_adapt`` are registered once before the push. An update
+written by ``t0 + 60`` is therefore pushed in cycle ``t0 + 61`` and is in the
+tags before its target, issued at ``t0 + 64`` or later, copies them at
+``t0 + 65``. The unit testbench issues one context at distances 1 to 5 with
+updates and restarts at each, and the formal harness keeps the four-cycle
+margin between an update write and its target's issue.
+
 Unit ports
 ----------
 

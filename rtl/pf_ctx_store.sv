@@ -51,11 +51,38 @@ module pf_ctx_store
     return result;
   endfunction
 
+  // UPDATE REGISTER
+  // Updates are registered before the push to keep the adaptation unit's
+  // output off the pending-tag decode. Every update is at least four cycles
+  // ahead of its target's issue, so the extra cycle still lands it before the
+  // target reads its tags.
+  logic       upd_valid_q;
+  pf_update_t upd_body_q;
+  pf_update_t upd;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upd_valid_q <= 1'b0;
+    end else begin
+      upd_valid_q <= update_i.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    upd_body_q <= update_i;
+  end
+
+  always_comb begin
+    upd       = upd_body_q;
+    upd.valid = upd_valid_q;
+  end
+
   // TAG STAGE (t0 + 1)
-  // The pending tags live in flops, so the oldest entry of the block's context
-  // is checked and popped here and the next block of that context sees the pop.
+  // The pending tags of the block's context are copied out here. The pop is
+  // decided one stage later, from this copy.
   logic                                            tag_valid_q;
   body_t                                           tag_body_q;
+  logic     [CONTEXTS-1:0]                         tag_sel_q;  // context, one-hot
   pf_desc_t                                        tag;
 
   logic     [CONTEXTS-1:0][PENDING-1:0]            pend_valid_q;
@@ -66,18 +93,13 @@ module pf_ctx_store
   ptr_t     [CONTEXTS-1:0]                         rd_ptr_d;
   ptr_t     [CONTEXTS-1:0]                         wr_ptr_q;
   ptr_t     [CONTEXTS-1:0]                         wr_ptr_d;
-  logic     [CONTEXTS-1:0][  GEN_W-1:0]            ctx_gen_q;  // generation last seen at this stage
+  logic     [CONTEXTS-1:0][  GEN_W-1:0]            ctx_gen_q;  // generation last seen at the check stage
   logic     [CONTEXTS-1:0][  GEN_W-1:0]            ctx_gen_d;
 
-  ptr_t                                            head;
-  logic                                            head_valid;
-  logic     [   SEQ_W-1:0]                         head_target;
-  logic     [   GEN_W-1:0]                         head_gen;
-  logic                                            tag_apply;
-  logic                                            tag_same_ctx;
-  logic     [   GEN_W-1:0]                         update_gen;
-  logic                                            update_take;
-  ptr_t                                            update_slot;
+  logic     [ PENDING-1:0]                         snap_valid;
+  logic     [ PENDING-1:0][SEQ_W-1:0]              snap_target;
+  logic     [ PENDING-1:0][GEN_W-1:0]              snap_gen;
+  ptr_t                                            snap_rd_ptr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -89,27 +111,137 @@ module pf_ctx_store
 
   always_ff @(posedge clk_i) begin
     tag_body_q <= body_t'(issue_i);
+    for (int c = 0; c < CONTEXTS; c++) begin
+      tag_sel_q[c] <= issue_i.ctx == CTX_W'(c);
+    end
   end
 
   assign tag = pf_desc_t'({tag_valid_q, tag_body_q});
 
   logic unused_tag;
-  assign unused_tag = ^{tag.epoch, tag.cfg};
+  assign unused_tag = ^{tag.epoch, tag.restart, tag.gen, tag.cfg};
 
-  assign head = rd_ptr_q[tag.ctx];
-  assign head_valid = pend_valid_q[tag.ctx][head];
-  assign head_target = pend_target_q[tag.ctx][head];
-  assign head_gen = pend_gen_q[tag.ctx][head];
-  assign tag_apply   = tag.valid && !tag.restart && head_valid &&
-      (head_target == tag.seq) && (head_gen == tag.gen);
+  always_comb begin
+    snap_valid  = '0;
+    snap_target = '0;
+    snap_gen    = '0;
+    snap_rd_ptr = '0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (tag_sel_q[c]) begin
+        snap_valid  |= pend_valid_q[c];
+        snap_target |= pend_target_q[c];
+        snap_gen    |= pend_gen_q[c];
+        snap_rd_ptr |= rd_ptr_q[c];
+      end
+    end
+  end
+
+  // CHECK STAGE (t0 + 2)
+  // The head entry is checked against the block and popped here. The copy
+  // was taken a cycle ago, so the pop or flush of the block just ahead of
+  // this one, if it has the same context, is forwarded into it. Pushes since
+  // the copy target later blocks and cannot match.
+  logic                                   check_valid_q;
+  body_t                                  check_body_q;
+  logic       [CONTEXTS-1:0]              check_sel_q;
+  pf_desc_t                               check;
+  logic       [ PENDING-1:0]              snap_valid_q;
+  logic       [ PENDING-1:0][SEQ_W-1:0]   snap_target_q;
+  logic       [ PENDING-1:0][GEN_W-1:0]   snap_gen_q;
+  ptr_t                                   snap_rd_ptr_q;
+
+  logic                                   last_valid_q;  // block checked in the previous cycle
+  logic       [   CTX_W-1:0]              last_ctx_q;
+  ptr_t                                   last_rd_ptr_q;  // its read pointer afterwards
+  logic       [ PENDING-1:0]              last_clear_q;  // entries it popped or flushed
+
+  logic                                   last_same;
+  ptr_t                                   head;
+  logic       [ PENDING-1:0]              head_valid_vec;
+  logic                                   head_valid;
+  logic       [   SEQ_W-1:0]              head_target;
+  logic       [   GEN_W-1:0]              head_gen;
+  ptr_t                                   check_wr_ptr;
+  ptr_t                                   check_rd_ptr_next;
+  logic       [ PENDING-1:0]              check_clear;
+  logic                                   check_apply;
+  logic                                   check_same_upd;
+  logic       [   GEN_W-1:0]              update_gen;
+  logic                                   update_take;
+  ptr_t                                   update_slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_valid_q <= 1'b0;
+    end else begin
+      check_valid_q <= tag_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    check_body_q  <= tag_body_q;
+    check_sel_q   <= tag_sel_q;
+    snap_valid_q  <= snap_valid;
+    snap_target_q <= snap_target;
+    snap_gen_q    <= snap_gen;
+    snap_rd_ptr_q <= snap_rd_ptr;
+  end
+
+  assign check = pf_desc_t'({check_valid_q, check_body_q});
+
+  logic unused_check;
+  assign unused_check = ^check.epoch;
+
+  // Forwarding from the block one cycle ahead
+  assign last_same      = last_valid_q && (last_ctx_q == check.ctx);
+  assign head           = last_same ? last_rd_ptr_q : snap_rd_ptr_q;
+  assign head_valid_vec = last_same ? (snap_valid_q & ~last_clear_q) : snap_valid_q;
+  assign head_valid     = head_valid_vec[head];
+  assign head_target    = snap_target_q[head];
+  assign head_gen       = snap_gen_q[head];
+  assign check_apply    = check.valid && !check.restart && head_valid &&
+      (head_target == check.seq) && (head_gen == check.gen);
+
+  always_comb begin
+    check_wr_ptr = '0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      check_wr_ptr |= check_sel_q[c] ? wr_ptr_q[c] : '0;
+    end
+  end
+
+  always_comb begin
+    check_clear       = '0;
+    check_rd_ptr_next = head;
+    if (check.restart) begin
+      check_clear       = '1;
+      check_rd_ptr_next = check_wr_ptr;
+    end else if (check_apply) begin
+      check_clear[head] = 1'b1;
+      check_rd_ptr_next = head + ptr_t'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_valid_q  <= 1'b0;
+      last_ctx_q    <= '0;
+      last_rd_ptr_q <= '0;
+      last_clear_q  <= '0;
+    end else begin
+      last_valid_q  <= check.valid;
+      last_ctx_q    <= check.ctx;
+      last_rd_ptr_q <= check_rd_ptr_next;
+      last_clear_q  <= check_clear;
+    end
+  end
 
   // Updates of a generation other than the context's current one are dropped
   // on arrival, and a restart block flushes what is left, so the queue only
   // ever holds entries of the current generation.
-  assign tag_same_ctx = tag.valid && (tag.ctx == update_i.ctx);
-  assign update_gen = tag_same_ctx ? tag.gen : ctx_gen_q[update_i.ctx];
-  assign update_take = update_i.valid && (update_i.gen == update_gen);
-  assign update_slot = wr_ptr_q[update_i.ctx];
+  assign check_same_upd = check.valid && (check.ctx == upd.ctx);
+  assign update_gen     = check_same_upd ? check.gen : ctx_gen_q[upd.ctx];
+  assign update_take    = upd.valid && (upd.gen == update_gen);
+  assign update_slot    = wr_ptr_q[upd.ctx];
 
   always_comb begin
     pend_valid_d = pend_valid_q;
@@ -118,21 +250,18 @@ module pf_ctx_store
     ctx_gen_d    = ctx_gen_q;
 
     // Pop or flush
-    if (tag.valid) begin
-      ctx_gen_d[tag.ctx] = tag.gen;
-      if (tag.restart) begin
-        pend_valid_d[tag.ctx] = '0;
-        rd_ptr_d[tag.ctx]     = wr_ptr_q[tag.ctx];
-      end else if (tag_apply) begin
-        pend_valid_d[tag.ctx][head] = 1'b0;
-        rd_ptr_d[tag.ctx]           = head + ptr_t'(1);
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (check.valid && check_sel_q[c]) begin
+        ctx_gen_d[c]    = check.gen;
+        pend_valid_d[c] = pend_valid_q[c] & ~check_clear;
+        rd_ptr_d[c]     = check_rd_ptr_next;
       end
     end
 
     // Push
     if (update_take) begin
-      pend_valid_d[update_i.ctx][update_slot] = 1'b1;
-      wr_ptr_d[update_i.ctx]                  = update_slot + ptr_t'(1);
+      pend_valid_d[upd.ctx][update_slot] = 1'b1;
+      wr_ptr_d[upd.ctx]                  = update_slot + ptr_t'(1);
     end
   end
 
@@ -150,8 +279,8 @@ module pf_ctx_store
       wr_ptr_q     <= wr_ptr_d;
       ctx_gen_q    <= ctx_gen_d;
       if (update_take) begin
-        pend_target_q[update_i.ctx][update_slot] <= update_i.target;
-        pend_gen_q[update_i.ctx][update_slot]    <= update_i.gen;
+        pend_target_q[upd.ctx][update_slot] <= upd.target;
+        pend_gen_q[upd.ctx][update_slot]    <= upd.gen;
       end
     end
   end
@@ -165,62 +294,84 @@ module pf_ctx_store
   ) u_pending (
       .clk_i  (clk_i),
       .we_i   (update_take),
-      .waddr_i({update_i.ctx, update_slot}),
-      .wdata_i(update_i.delta),
-      .re_i   (tag_apply),
-      .raddr_i({tag.ctx, head}),
+      .waddr_i({upd.ctx, update_slot}),
+      .wdata_i(upd.delta),
+      .re_i   (check_apply),
+      .raddr_i({check.ctx, head}),
       .rdata_o(pend_rdata)
   );
 
-  // FETCH STAGE (t0 + 2)
-  logic  fetch_valid_q;
-  body_t fetch_body_q;
-  logic  fetch_apply_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fetch_valid_q <= 1'b0;
-    end else begin
-      fetch_valid_q <= tag_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    fetch_body_q  <= tag_body_q;
-    fetch_apply_q <= tag_apply;
-  end
-
-  // MERGE STAGE (t0 + 3)
-  // Taps and tail of the block's context are read and written back in this
-  // one cycle, so back-to-back blocks of a context need no forwarding.
+  // TAP AND TAIL READ
+  // Taps and tail are read here and written back at the merge stage, so the
+  // merge result of a block of the same context one cycle ahead is forwarded.
   logic                      merge_valid_q;
   body_t                     merge_body_q;
+  logic       [CONTEXTS-1:0] merge_sel_q;
   logic                      merge_apply_q;
-  tap_store_t                delta_q;
-  in_block_t                 block_q;
   pf_desc_t                  merge;
+  tap_store_t                taps_base_q;
+  tail_t                     tail_base_q;
+  in_block_t                 block_q;
 
   tap_store_t [CONTEXTS-1:0] taps_q;
   tail_t      [CONTEXTS-1:0] tail_q;
+  tap_store_t                taps_read;
+  tail_t                     tail_read;
   tap_store_t                taps_base;
-  tap_store_t                taps_next;
   tail_t                     tail_base;
+  tap_store_t                taps_next;
   tail_t                     tail_next;
-  ext_block_t                ext_next;
-  taps_t                     taps_mult;
+  logic                      merge_same;
+
+  always_comb begin
+    taps_read = '0;
+    tail_read = '0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (check_sel_q[c]) begin
+        taps_read |= taps_q[c];
+        tail_read |= tail_q[c];
+      end
+    end
+  end
+
+  assign merge_same = merge.valid && (merge.ctx == check.ctx);
+
+  // Initial taps and zero tail for the restart block
+  always_comb begin
+    if (check.restart) begin
+      taps_base = '0;
+      for (int o = 0; o < POLS; o++) begin
+        taps_base[o][o][CENTER_TAP].re = TapOne;
+      end
+      tail_base = '0;
+    end else if (merge_same) begin
+      taps_base = taps_next;
+      tail_base = tail_next;
+    end else begin
+      taps_base = taps_read;
+      tail_base = tail_read;
+    end
+  end
+
+  // MERGE STAGE (t0 + 3)
+  tap_store_t delta;
+  ext_block_t ext_next;
+  taps_t      taps_mult;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       merge_valid_q <= 1'b0;
     end else begin
-      merge_valid_q <= fetch_valid_q;
+      merge_valid_q <= check_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    merge_body_q  <= fetch_body_q;
-    merge_apply_q <= fetch_apply_q;
-    delta_q       <= fetch_apply_q ? pend_rdata : '0;
+    merge_body_q  <= check_body_q;
+    merge_sel_q   <= check_sel_q;
+    merge_apply_q <= check_apply;
+    taps_base_q   <= taps_base;
+    tail_base_q   <= tail_base;
     block_q       <= block_i;
   end
 
@@ -228,22 +379,15 @@ module pf_ctx_store
 
   // Fields that only pass through
   logic unused_merge;
-  assign unused_merge = ^{merge.seq, merge.epoch, merge.gen, merge.cfg};
+  assign unused_merge = ^{merge.seq, merge.epoch, merge.gen, merge.restart, merge.cfg};
 
-  // Initial taps for the restart block
+  assign delta = merge_apply_q ? pend_rdata : '0;
+
   always_comb begin
     for (int o = 0; o < POLS; o++) begin
       for (int i = 0; i < POLS; i++) begin
         for (int t = 0; t < TAPS; t++) begin
-          if (merge.restart) begin
-            taps_base[o][i][t] = '0;
-            if (o == i && t == CENTER_TAP) begin
-              taps_base[o][i][t].re = TapOne;
-            end
-          end else begin
-            taps_base[o][i][t] = taps_q[merge.ctx][o][i][t];
-          end
-          taps_next[o][i][t]    = sat_add(taps_base[o][i][t], delta_q[o][i][t]);
+          taps_next[o][i][t]    = sat_add(taps_base_q[o][i][t], delta[o][i][t]);
           taps_mult[o][i][t].re = taps_next[o][i][t].re[TAP_STORE_W-1:TAP_GUARD];
           taps_mult[o][i][t].im = taps_next[o][i][t].im[TAP_STORE_W-1:TAP_GUARD];
         end
@@ -253,19 +397,19 @@ module pf_ctx_store
 
   // Tail, oldest sample at index 0
   always_comb begin
-    tail_base = merge.restart ? '0 : tail_q[merge.ctx];
     for (int p = 0; p < POLS; p++) begin
-      ext_next[p]  = {block_q[p], tail_base[p]};
+      ext_next[p]  = {block_q[p], tail_base_q[p]};
       tail_next[p] = block_q[p][SAMPLES-1-:TAIL];
     end
   end
 
+  // Every block writes its context back, unchanged taps included
   always_ff @(posedge clk_i) begin
-    if (merge.valid && (merge.restart || merge_apply_q)) begin
-      taps_q[merge.ctx] <= taps_next;
-    end
-    if (merge.valid) begin
-      tail_q[merge.ctx] <= tail_next;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (merge.valid && merge_sel_q[c]) begin
+        taps_q[c] <= taps_next;
+        tail_q[c] <= tail_next;
+      end
     end
   end
 
@@ -301,19 +445,19 @@ module pf_ctx_store
   `PF_ASSERT_KNOWN_IF(update_known_a, {update_i.ctx, update_i.gen, update_i.target}, update_i.valid)
   `PF_ASSERT(issue_ctx_range_a, issue_i.valid |-> 32'(issue_i.ctx) < CONTEXTS)
   `PF_ASSERT(update_ctx_range_a, update_i.valid |-> 32'(update_i.ctx) < CONTEXTS)
-  `PF_ASSERT_KNOWN_IF(block_known_a, block_i, fetch_valid_q)
+  `PF_ASSERT_KNOWN_IF(block_known_a, block_i, check_valid_q)
   `PF_ASSERT_KNOWN(desc_valid_known_a, desc_o.valid)
 
   // A slot is freed in the cycle it is rewritten only by a pop of the same slot
   `PF_ASSERT_NEVER(
       pend_overflow_a,
-      update_take && pend_valid_q[update_i.ctx][update_slot] && !(tag_same_ctx && (tag.restart || (tag_apply && head == update_slot))))
-  `PF_ASSERT_NEVER(pend_stale_gen_a, tag.valid && !tag.restart && head_valid && head_gen != tag.gen)
+      update_take && pend_valid_q[upd.ctx][update_slot] && !(check_same_upd && check_clear[update_slot]))
+  `PF_ASSERT_NEVER(pend_stale_gen_a, check.valid && !check.restart && head_valid && head_gen != check.gen)
 
 `ifndef PF_ASSERT_OFF
   // Sequence bookkeeping for the checks only
   logic [CONTEXTS-1:0][SEQ_W-1:0] chk_seq0_q;  // restart block of the generation
-  logic [CONTEXTS-1:0][SEQ_W-1:0] chk_seen_q;  // last block past the tag stage
+  logic [CONTEXTS-1:0][SEQ_W-1:0] chk_seen_q;  // last block that copied its tags
   logic [CONTEXTS-1:0][SEQ_W-1:0] chk_applied_q;
   logic [CONTEXTS-1:0]            chk_applied_any_q;
   logic [CONTEXTS-1:0][SEQ_W-1:0] chk_written_q;
@@ -342,29 +486,29 @@ module pf_ctx_store
   endfunction
 
   always_comb begin
-    chk_seq0 = tag.restart ? tag.seq : chk_seq0_q[tag.ctx];
-    chk_index = tag.seq - chk_seq0;
-    chk_delay = SEQ_W'(tag.cfg.delay);
-    chk_period_mask = SEQ_W'((32'd1 << tag.cfg.upd_log2) - 32'd1);
+    chk_seq0 = check.restart ? check.seq : chk_seq0_q[check.ctx];
+    chk_index = check.seq - chk_seq0;
+    chk_delay = SEQ_W'(check.cfg.delay);
+    chk_period_mask = SEQ_W'((32'd1 << check.cfg.upd_log2) - 32'd1);
     // adapt_en can change without a restart, so an update is only owed when
     // block m - D already adapted
-    chk_adapt_on = !tag.restart && chk_adapt_on_q[tag.ctx] && tag.cfg.adapt_en;
-    chk_adapt_from = chk_adapt_on ? chk_adapt_from_q[tag.ctx] : tag.seq;
-    chk_due = tag.valid && tag.cfg.adapt_en && (chk_index >= chk_delay) &&
-        (SEQ_W'(tag.seq - chk_adapt_from) >= chk_delay) &&
+    chk_adapt_on = !check.restart && chk_adapt_on_q[check.ctx] && check.cfg.adapt_en;
+    chk_adapt_from = chk_adapt_on ? chk_adapt_from_q[check.ctx] : check.seq;
+    chk_due = check.valid && check.cfg.adapt_en && (chk_index >= chk_delay) &&
+        (SEQ_W'(check.seq - chk_adapt_from) >= chk_delay) &&
         (((chk_index - chk_delay + SEQ_W'(1)) & chk_period_mask) == '0);
 
-    // The block now in the tag stage read the tags before this write
-    chk_seen = tag_same_ctx ? tag.seq : chk_seen_q[update_i.ctx];
-    chk_late = update_take && !seq_after(update_i.target, chk_seen);
+    // The block now in the tag stage copied the tags before this write
+    chk_seen = (tag.valid && (tag.ctx == upd.ctx)) ? tag.seq : chk_seen_q[upd.ctx];
+    chk_late = update_take && !seq_after(upd.target, chk_seen);
 
-    chk_write_order = update_take && chk_written_any_q[update_i.ctx] &&
-        !(tag_same_ctx && tag.restart) &&
-        !seq_after(update_i.target, chk_written_q[update_i.ctx]);
-    chk_apply_order = tag_apply && chk_applied_any_q[tag.ctx] &&
-        !seq_after(tag.seq, chk_applied_q[tag.ctx]);
-    chk_head_passed = tag.valid && !tag.restart && head_valid && (head_gen == tag.gen) &&
-        seq_after(tag.seq, head_target);
+    chk_write_order = update_take && chk_written_any_q[upd.ctx] &&
+        !(check_same_upd && check.restart) &&
+        !seq_after(upd.target, chk_written_q[upd.ctx]);
+    chk_apply_order = check_apply && chk_applied_any_q[check.ctx] &&
+        !seq_after(check.seq, chk_applied_q[check.ctx]);
+    chk_head_passed = check.valid && !check.restart && head_valid && (head_gen == check.gen) &&
+        seq_after(check.seq, head_target);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -378,23 +522,25 @@ module pf_ctx_store
       chk_adapt_from_q  <= '0;
       chk_adapt_on_q    <= '0;
     end else begin
-      if (tag.valid) begin
-        chk_seq0_q[tag.ctx]       <= chk_seq0;
-        chk_adapt_from_q[tag.ctx] <= chk_adapt_from;
-        chk_adapt_on_q[tag.ctx]   <= tag.cfg.adapt_en;
-        chk_seen_q[tag.ctx]       <= tag.seq;
-        if (tag.restart) begin
-          chk_applied_any_q[tag.ctx] <= 1'b0;
-          chk_written_any_q[tag.ctx] <= 1'b0;
+      if (check.valid) begin
+        chk_seq0_q[check.ctx]       <= chk_seq0;
+        chk_adapt_from_q[check.ctx] <= chk_adapt_from;
+        chk_adapt_on_q[check.ctx]   <= check.cfg.adapt_en;
+        if (check.restart) begin
+          chk_applied_any_q[check.ctx] <= 1'b0;
+          chk_written_any_q[check.ctx] <= 1'b0;
         end
-        if (tag_apply) begin
-          chk_applied_q[tag.ctx]     <= tag.seq;
-          chk_applied_any_q[tag.ctx] <= 1'b1;
+        if (check_apply) begin
+          chk_applied_q[check.ctx]     <= check.seq;
+          chk_applied_any_q[check.ctx] <= 1'b1;
         end
       end
+      if (tag.valid) begin
+        chk_seen_q[tag.ctx] <= tag.seq;
+      end
       if (update_take) begin
-        chk_written_q[update_i.ctx]     <= update_i.target;
-        chk_written_any_q[update_i.ctx] <= 1'b1;
+        chk_written_q[upd.ctx]     <= upd.target;
+        chk_written_any_q[upd.ctx] <= 1'b1;
       end
     end
   end
@@ -403,7 +549,7 @@ module pf_ctx_store
   `PF_ASSERT_NEVER(update_write_order_a, chk_write_order)
   `PF_ASSERT_NEVER(update_apply_order_a, chk_apply_order)
   `PF_ASSERT_NEVER(update_passed_a, chk_head_passed)
-  `PF_ASSERT(update_missing_a, chk_due |-> tag_apply)
+  `PF_ASSERT(update_missing_a, chk_due |-> check_apply)
 `endif
 
 endmodule

@@ -13,6 +13,7 @@ module pf_ctx_store_tb;
   localparam int MaxDist = 40;
   localparam int SeqSpace = 1 << SEQ_W;
   localparam int Ring = 8;
+  localparam int NearDist = 5;  // block distances that meet inside the store, and one more
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -92,6 +93,9 @@ module pf_ctx_store_tb;
   int applies;
   int back_to_back;
   bit d_seen[9];
+  int apply_dist[NearDist+1];  // applies by distance to the context's previous block
+  int after_apply_dist[NearDist+1];  // blocks by distance to an applying block
+  int restart_dist[NearDist+1];  // restarts by distance to the context's previous block
 
   function automatic logic [UPD_LOG2_W-1:0] smallest_log2(input int groups);
     int log2;
@@ -295,6 +299,20 @@ module pf_ctx_store_tb;
       run_rounds(10, 0);
     end
 
+    // The same context at distances 1 to NearDist, ending each round at
+    // slot 32 - d so that the restart at slot 0 comes d cycles after the last
+    // block, with updates still in flight
+    for (int d = 1; d <= NearDist; d++) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        owner[g] = (g == 0 || (g % d == GROUPS % d)) ? a : b;
+      end
+      configure(a, 1'b1, 0);
+      if (d > 1) configure(b, 1'b1, 0);
+      run_rounds(12, 0);
+      configure(a, 1'b1, 0);
+      run_rounds(12, 0);
+    end
+
     // Random ownership, restarts with updates in flight, adaptation switched
     // on and off without a restart
     for (int phase = 0; phase < 56; phase++) begin
@@ -474,6 +492,30 @@ module pf_ctx_store_tb;
     end
   endtask
 
+  // Distances between blocks of one context that meet in the pipeline
+  task automatic count_distances();
+    int last_cyc    [CONTEXTS];
+    bit last_applied[CONTEXTS];
+    int ctx;
+    int d;
+    for (int k = 0; k < CONTEXTS; k++) begin
+      last_cyc[k]     = -1;
+      last_applied[k] = 1'b0;
+    end
+    for (int t = 0; t < cycles; t++) begin
+      if (!iss_valid[t]) continue;
+      ctx = iss_ctx[t];
+      d   = t - last_cyc[ctx];
+      if (last_cyc[ctx] >= 0 && d <= NearDist) begin
+        if (iss_apply[t] >= 0) apply_dist[d]++;
+        if (last_applied[ctx]) after_apply_dist[d]++;
+        if (iss_restart[t]) restart_dist[d]++;
+      end
+      last_cyc[ctx]     = t;
+      last_applied[ctx] = iss_apply[t] >= 0;
+    end
+  endtask
+
   // Count the stale updates that reach the store after their restart
   task automatic count_restart_cases();
     int restart_cyc[CONTEXTS];
@@ -502,6 +544,7 @@ module pf_ctx_store_tb;
     plan_schedule();
     plan_updates();
     count_restart_cases();
+    count_distances();
     $display("ctx_store: %0d cycles, %0d updates planned", cycles, updates);
 
     issue  = '0;
@@ -522,6 +565,12 @@ module pf_ctx_store_tb;
     for (int g = 1; g <= GROUPS; g++) begin
       if (!d_seen[g]) $fatal(1, "delay %0d not exercised", 8 * g);
     end
+    for (int d = 1; d <= NearDist; d++) begin
+      if (apply_dist[d] == 0 || after_apply_dist[d] == 0 || restart_dist[d] == 0) begin
+        $fatal(1, "distance %0d: %0d applies, %0d blocks after an apply, %0d restarts", d,
+               apply_dist[d], after_apply_dist[d], restart_dist[d]);
+      end
+    end
     if (stale_after_restart == 0 || pending_at_restart == 0 || earliest_writes == 0 ||
         saturations == 0 || back_to_back == 0) begin
       $fatal(1, "coverage hole: stale %0d, cut off %0d, earliest %0d, saturated %0d, b2b %0d",
@@ -529,6 +578,10 @@ module pf_ctx_store_tb;
     end
     $display("ctx_store: %0d applies, %0d stale writes after restart, %0d cut off, %0d saturated",
              applies, stale_after_restart, pending_at_restart, saturations);
+    for (int d = 1; d <= NearDist; d++) begin
+      $display("ctx_store: distance %0d: %0d applies, %0d blocks after an apply, %0d restarts", d,
+               apply_dist[d], after_apply_dist[d], restart_dist[d]);
+    end
     $display("PASS");
     $display("ctx_store: %0d checks passed", checks);
     $finish;
