@@ -150,12 +150,11 @@ module pf_ctx_store
   logic       [ PENDING-1:0][GEN_W-1:0]   snap_gen_q;
   ptr_t                                   snap_rd_ptr_q;
 
-  logic                                   last_valid_q;  // block checked in the previous cycle
-  logic       [   CTX_W-1:0]              last_ctx_q;
-  ptr_t                                   last_rd_ptr_q;  // its read pointer afterwards
+  logic                                   ahead_same_q;  // block one cycle ahead has this context
+  logic                                   upd_same_q;  // registered update has this context
+  ptr_t                                   last_rd_ptr_q;  // read pointer after the block ahead
   logic       [ PENDING-1:0]              last_clear_q;  // entries it popped or flushed
 
-  logic                                   last_same;
   ptr_t                                   head;
   logic       [ PENDING-1:0]              head_valid_vec;
   logic                                   head_valid;
@@ -178,6 +177,18 @@ module pf_ctx_store
     end
   end
 
+  // The same-context flags are formed a cycle early from the one-hot
+  // selects, so the forwarding multiplexers are driven from registers.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_same_q <= 1'b0;
+      upd_same_q   <= 1'b0;
+    end else begin
+      ahead_same_q <= tag_valid_q && check_valid_q && |(tag_sel_q & check_sel_q);
+      upd_same_q   <= tag_valid_q && tag_sel_q[update_i.ctx];
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     check_body_q  <= tag_body_q;
     check_sel_q   <= tag_sel_q;
@@ -193,9 +204,8 @@ module pf_ctx_store
   assign unused_check = ^check.epoch;
 
   // Forwarding from the block one cycle ahead
-  assign last_same      = last_valid_q && (last_ctx_q == check.ctx);
-  assign head           = last_same ? last_rd_ptr_q : snap_rd_ptr_q;
-  assign head_valid_vec = last_same ? (snap_valid_q & ~last_clear_q) : snap_valid_q;
+  assign head           = ahead_same_q ? last_rd_ptr_q : snap_rd_ptr_q;
+  assign head_valid_vec = ahead_same_q ? (snap_valid_q & ~last_clear_q) : snap_valid_q;
   assign head_valid     = head_valid_vec[head];
   assign head_target    = snap_target_q[head];
   assign head_gen       = snap_gen_q[head];
@@ -223,13 +233,9 @@ module pf_ctx_store
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_valid_q  <= 1'b0;
-      last_ctx_q    <= '0;
       last_rd_ptr_q <= '0;
       last_clear_q  <= '0;
     end else begin
-      last_valid_q  <= check.valid;
-      last_ctx_q    <= check.ctx;
       last_rd_ptr_q <= check_rd_ptr_next;
       last_clear_q  <= check_clear;
     end
@@ -238,7 +244,7 @@ module pf_ctx_store
   // Updates of a generation other than the context's current one are dropped
   // on arrival, and a restart block flushes what is left, so the queue only
   // ever holds entries of the current generation.
-  assign check_same_upd = check.valid && (check.ctx == upd.ctx);
+  assign check_same_upd = upd_same_q;
   assign update_gen     = check_same_upd ? check.gen : ctx_gen_q[upd.ctx];
   assign update_take    = upd.valid && (upd.gen == update_gen);
   assign update_slot    = wr_ptr_q[upd.ctx];
@@ -321,7 +327,6 @@ module pf_ctx_store
   tail_t                     tail_base;
   tap_store_t                taps_next;
   tail_t                     tail_next;
-  logic                      merge_same;
 
   always_comb begin
     taps_read = '0;
@@ -334,8 +339,6 @@ module pf_ctx_store
     end
   end
 
-  assign merge_same = merge.valid && (merge.ctx == check.ctx);
-
   // Initial taps and zero tail for the restart block
   always_comb begin
     if (check.restart) begin
@@ -344,7 +347,7 @@ module pf_ctx_store
         taps_base[o][o][CENTER_TAP].re = TapOne;
       end
       tail_base = '0;
-    end else if (merge_same) begin
+    end else if (ahead_same_q) begin
       taps_base = taps_next;
       tail_base = tail_next;
     end else begin
@@ -379,7 +382,7 @@ module pf_ctx_store
 
   // Fields that only pass through
   logic unused_merge;
-  assign unused_merge = ^{merge.seq, merge.epoch, merge.gen, merge.restart, merge.cfg};
+  assign unused_merge = ^{merge.ctx, merge.seq, merge.epoch, merge.gen, merge.restart, merge.cfg};
 
   assign delta = merge_apply_q ? pend_rdata : '0;
 
