@@ -108,14 +108,12 @@ module pf_egress
   logic [   CTX_W-1:0] rr_ctx;
   logic [   CTX_W-1:0] rr_last_q;
   logic                owner_ready;
-  logic                owner_waits;
   logic                rr_found;
   logic                transfer;
   logic [   CTX_W-1:0] sel_ctx;
 
   assign eligible    = has_block & m_axis_tready_i;
   assign owner_ready = |(own_onehot & eligible);
-  assign owner_waits = |(own_onehot & has_block);
 
   // Round-robin pool, the contexts after the last rule-2 grant first
   always_comb begin
@@ -137,15 +135,26 @@ module pf_egress
     end
   end
 
+  // The ready bits reach the outputs in the same cycle, so the order of the
+  // candidates is formed from registers alone and the grant is one priority
+  // step on the eligible contexts: the owner first, then round-robin.
+  logic [CONTEXTS-1:0][CONTEXTS-1:0] ahead;  // contexts served before c
+
   always_comb begin
-    if (owner_ready) begin
-      grant = own_onehot;
-    end else if (rr_found) begin
-      grant = rr_grant;
-    end else if (owner_waits) begin
-      grant = own_onehot;
-    end else begin
-      grant = '0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      for (int k = 0; k < CONTEXTS; k++) begin
+        if (own_onehot[c] || (k == c)) begin
+          ahead[c][k] = 1'b0;
+        end else if (own_onehot[k]) begin
+          ahead[c][k] = 1'b1;
+        end else if (k < c) begin
+          ahead[c][k] = rr_mask[k] || !rr_mask[c];
+        end else begin
+          ahead[c][k] = rr_mask[k] && !rr_mask[c];
+        end
+      end
+      grant[c] = (eligible[c] && !(|(eligible & ahead[c]))) ||
+          (own_onehot[c] && has_block[c] && !rr_found);
     end
   end
 
@@ -224,9 +233,16 @@ module pf_egress
     assign need[c] = (occ_q[c] != '0) && !stale[c] && !head_valid_q[c] && !from_ram[c];
   end
 
+  // Per-context refill terms come from registers, so only the grant is late
+  logic [CONTEXTS-1:0] refill_more;  // a block behind the head
+
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_more
+    assign refill_more[c] = occ_q[c] > OCC_W'(1);
+  end
+
   assign need_any    = need != '0;
   assign need_grant  = need & (~need + CONTEXTS'(1));
-  assign xfer_refill = transfer && (occ_q[sel_ctx] > OCC_W'(1)) && !need_any;
+  assign xfer_refill = |(transfer_o & refill_more) && !need_any;
   assign ram_re      = need_any || xfer_refill;
 
   always_comb begin
@@ -256,6 +272,9 @@ module pf_egress
   end
 
   // LLR RAM
+  // The RAM reads in every cycle, because its read enable would carry the
+  // late ready inputs to every macro. Only reads marked in fill_valid_q are
+  // used.
   pf_ram_1r1w #(
       .WIDTH(OUT_DATA_W),
       .DEPTH(RAM_DEPTH)
@@ -264,7 +283,7 @@ module pf_egress
       .we_i   (desc_i.valid && (push != '0)),
       .waddr_i({desc_i.ctx, wr_ptr_q[desc_i.ctx]}),
       .wdata_i(llr_i),
-      .re_i   (ram_re),
+      .re_i   (1'b1),
       .raddr_i(ram_raddr),
       .rdata_o(ram_rdata)
   );
