@@ -31,8 +31,21 @@ module pf_demap
   typedef scaled_t [POLS-1:0][BITS_MAX-1:0] lane_scaled_t;
   typedef code_t [LANE_FIELDS-1:0] lane_codes_t;
 
+  // DESCRIPTORS
+  pf_desc_t [LAT_DEMAP:0] desc_at;
+
+  pf_desc_line #(
+      .DEPTH(LAT_DEMAP)
+  ) u_desc_line (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .desc_i (desc_i),
+      .stage_o(desc_at)
+  );
+
+  assign desc_o = desc_at[LAT_DEMAP];
+
   // STAGE 1: METRICS
-  pf_desc_t desc_1_q;
   logic [P-1:0] mask_1_q;
   logic lock_1_q;
   lane_metrics_t [P-1:0] metric_1_q;
@@ -89,7 +102,6 @@ module pf_demap
   end
 
   // STAGE 2: SCALING
-  pf_desc_t desc_2_q;
   logic [P-1:0] mask_2_q;
   logic lock_2_q;
   lane_scaled_t [P-1:0] scaled_2_q;
@@ -99,7 +111,7 @@ module pf_demap
       for (int pol = 0; pol < POLS; pol++) begin
         for (int bit_index = 0; bit_index < BITS_MAX; bit_index++) begin
           scaled_2_q[lane][pol][bit_index] <= SCALED_W'(metric_1_q[lane][pol][bit_index]) *
-              SCALED_W'({1'b0, desc_1_q.cfg.llr_scale});
+              SCALED_W'({1'b0, desc_at[1].cfg.llr_scale});
         end
       end
     end
@@ -143,7 +155,7 @@ module pf_demap
       for (int pol = 0; pol < POLS; pol++) begin
         for (int bit_index = 0; bit_index < BITS_MAX; bit_index++) begin
           lane_codes[lane][pol*BITS_MAX+bit_index] =
-              llr_code(scaled_2_q[lane][pol][bit_index], desc_2_q.cfg.llr_width4);
+              llr_code(scaled_2_q[lane][pol][bit_index], desc_at[2].cfg.llr_width4);
         end
       end
     end
@@ -181,7 +193,7 @@ module pf_demap
     for (int slot = 0; slot < P; slot++) begin
       for (int pol = 0; pol < POLS; pol++) begin
         for (int bit_index = 0; bit_index < BITS_MAX; bit_index++) begin
-          unique case (desc_2_q.cfg.format)
+          unique case (desc_at[2].cfg.format)
             FMT_BPSK: begin
               if (bit_index < 1 && slot_valid[slot]) begin
                 fields[slot*POLS*1+pol*1+bit_index] = slot_codes[slot][pol*BITS_MAX+bit_index];
@@ -206,10 +218,9 @@ module pf_demap
         end
       end
     end
-    count = LLR_COUNT_W'(int'(data_lanes) * POLS * format_bits(desc_2_q.cfg.format));
+    count = LLR_COUNT_W'(int'(data_lanes) * POLS * format_bits(desc_at[2].cfg.format));
   end
 
-  pf_desc_t desc_3_q;
   logic [OUT_DATA_W-1:0] llr_3_q;
   logic [LLR_COUNT_W-1:0] count_3_q;
   logic lock_3_q;
@@ -225,21 +236,6 @@ module pf_demap
     llr_o   <= llr_3_q;
     count_o <= count_3_q;
     lock_o  <= lock_3_q;
-  end
-
-  // DESCRIPTOR PIPELINE
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      desc_1_q <= '0;
-      desc_2_q <= '0;
-      desc_3_q <= '0;
-      desc_o   <= '0;
-    end else begin
-      desc_1_q <= desc_i;
-      desc_2_q <= desc_1_q;
-      desc_3_q <= desc_2_q;
-      desc_o   <= desc_3_q;
-    end
   end
 
   // ASSERTIONS

@@ -14,8 +14,6 @@ module pf_ffe
     output sym_block_t y_o
 );
 
-  localparam int unsigned BodyW = $bits(pf_desc_t) - 1;
-
   // LANES
   for (genvar k = 0; k < P; k++) begin : g_lane
     csample_t [POLS-1:0][TAPS-1:0] window;
@@ -40,22 +38,18 @@ module pf_ffe
   end
 
   // DESCRIPTOR
-  logic [LAT_FFE-1:0]            valid_q;
-  logic [LAT_FFE-1:0][BodyW-1:0] body_q;
+  pf_desc_t [LAT_FFE:0] desc_at;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= {valid_q[LAT_FFE-2:0], desc_i.valid};
-    end
-  end
+  pf_desc_line #(
+      .DEPTH(LAT_FFE)
+  ) u_desc_line (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .desc_i (desc_i),
+      .stage_o(desc_at)
+  );
 
-  always_ff @(posedge clk_i) begin
-    body_q <= {body_q[LAT_FFE-2:0], BodyW'(desc_i)};
-  end
-
-  assign desc_o = pf_desc_t'({valid_q[LAT_FFE-1], body_q[LAT_FFE-1]});
+  assign desc_o = desc_at[LAT_FFE];
 
   // CHECKS
   `PF_ASSERT_KNOWN(desc_valid_known_a, desc_i.valid)
