@@ -68,8 +68,30 @@ module pf_pilot
     endcase
   endfunction
 
+  // Half-turn formats see only the sign of the in-phase part, so their
+  // sectors, rotations and slips are 0 or 2.
+  function automatic quad_t sector(input cplx_t value, input pf_format_e format);
+    if (format == FMT_BPSK || format == FMT_8QAM) begin
+      return value.re[SYM_W-1] ? 2'd2 : 2'd0;
+    end
+    return quadrant(value);
+  endfunction
+
+  // DESCRIPTORS
+  pf_desc_t [LAT_PILOT:0] desc_at;
+
+  pf_desc_line #(
+      .DEPTH(LAT_PILOT)
+  ) u_desc_line (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .desc_i (desc_i),
+      .stage_o(desc_at)
+  );
+
+  assign desc_o = desc_at[LAT_PILOT];
+
   // STAGE 1: QUADRANTS
-  pf_desc_t desc_1_q;
   sym_block_t sym_1_q;
   quad_t [P-1:0][POLS-1:0] quad_1_q;
 
@@ -77,7 +99,7 @@ module pf_pilot
     sym_1_q <= s_i;
     for (int lane = 0; lane < P; lane++) begin
       for (int pol = 0; pol < POLS; pol++) begin
-        quad_1_q[lane][pol] <= quadrant(s_i[pol][lane]);
+        quad_1_q[lane][pol] <= sector(s_i[pol][lane], desc_i.cfg.format);
       end
     end
   end
@@ -122,12 +144,12 @@ module pf_pilot
   logic slipped;
 
   always_comb begin
-    current = desc_1_q.restart ? LOCK_INIT : state_q[desc_1_q.ctx];
-    period = desc_1_q.cfg.pilot_period;
+    current = desc_at[1].restart ? LOCK_INIT : state_q[desc_at[1].ctx];
+    period = desc_at[1].cfg.pilot_period;
     read_start = current.time_base - TIME_W'(period);
     read_row = read_start[TIME_W-1:LANE_W];
     read_offset = read_start[LANE_W-1:0];
-    window = {table_q[desc_1_q.ctx][read_row+1'b1], table_q[desc_1_q.ctx][read_row]};
+    window = {table_q[desc_at[1].ctx][read_row+1'b1], table_q[desc_at[1].ctx][read_row]};
     pilots_on = (period != '0);
     pilot_next = (current.pilot_pos + 1'b1 == period) ? '0 : current.pilot_pos + 1'b1;
 
@@ -315,21 +337,20 @@ module pf_pilot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= '0;
-    end else if (desc_1_q.valid) begin
-      state_q[desc_1_q.ctx] <= next;
+    end else if (desc_at[1].valid) begin
+      state_q[desc_at[1].ctx] <= next;
     end
   end
 
   // The table needs no reset: an entry is only used once the hunt has
   // written it in the current hunt.
   always_ff @(posedge clk_i) begin
-    if (desc_1_q.valid && pilots_on) begin
-      table_q[desc_1_q.ctx][current.time_base[TIME_W-1:LANE_W]] <= written;
+    if (desc_at[1].valid && pilots_on) begin
+      table_q[desc_at[1].ctx][current.time_base[TIME_W-1:LANE_W]] <= written;
     end
   end
 
   // Per-lane correction and pilot mask
-  pf_desc_t desc_2_q;
   sym_block_t sym_2_q;
   logic [P-1:0] lane_swap_2_q;
   quad_t [P-1:0][POLS-1:0] lane_rotation_2_q;
@@ -384,26 +405,20 @@ module pf_pilot
     lock_o <= lock_2_q;
   end
 
-  // DESCRIPTORS AND EVENTS
+  // EVENTS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      desc_1_q <= '0;
-      desc_2_q <= '0;
-      desc_o <= '0;
       lock_acquired_o <= '0;
       lock_lost_o <= '0;
       slip_o <= '0;
     end else begin
-      desc_1_q <= desc_i;
-      desc_2_q <= desc_1_q;
-      desc_o <= desc_2_q;
       lock_acquired_o <= '0;
       lock_lost_o <= '0;
       slip_o <= '0;
-      if (desc_1_q.valid) begin
-        lock_acquired_o[desc_1_q.ctx] <= acquired;
-        lock_lost_o[desc_1_q.ctx] <= lost;
-        slip_o[desc_1_q.ctx] <= slipped;
+      if (desc_at[1].valid) begin
+        lock_acquired_o[desc_at[1].ctx] <= acquired;
+        lock_lost_o[desc_at[1].ctx] <= lost;
+        slip_o[desc_at[1].ctx] <= slipped;
       end
     end
   end
@@ -416,9 +431,9 @@ module pf_pilot
   end
 
   // ASSERTIONS
-  `PF_ASSERT(OnePilotPair, desc_1_q.valid |-> ($countones(at_first) <= 1 && $countones(at_second)
+  `PF_ASSERT(OnePilotPair, desc_at[1].valid |-> ($countones(at_first) <= 1 && $countones(at_second)
                            <= 1))
-  `PF_ASSERT(HuntOnlyWithPilots, (desc_1_q.valid && !pilots_on) |-> (next.state == LOCK_HUNT))
+  `PF_ASSERT(HuntOnlyWithPilots, (desc_at[1].valid && !pilots_on) |-> (next.state == LOCK_HUNT))
     `PF_ASSERT_KNOWN(StateKnown, state_q)
 
 endmodule
