@@ -101,10 +101,20 @@ module pf_demap
     lock_1_q <= lock_i;
   end
 
-  // STAGE 2: SCALING
+  // STAGE 2: SCALING AND COUNT
+  function automatic int unsigned format_bits(input pf_format_e format);
+    unique case (format)
+      FMT_BPSK: return 1;
+      FMT_QPSK: return 2;
+      FMT_8QAM: return 3;
+      default:  return 4;
+    endcase
+  endfunction
+
   logic [P-1:0] mask_2_q;
   logic lock_2_q;
   lane_scaled_t [P-1:0] scaled_2_q;
+  logic [LLR_COUNT_W-1:0] count_2_q;
 
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < P; lane++) begin
@@ -117,6 +127,8 @@ module pf_demap
     end
     mask_2_q <= mask_1_q;
     lock_2_q <= lock_1_q;
+    count_2_q <= LLR_COUNT_W'((int'(P) - $countones(mask_1_q)) * POLS *
+        format_bits(desc_at[1].cfg.format));
   end
 
   // STAGE 3: CODES AND PACKING
@@ -133,22 +145,11 @@ module pf_demap
     return code_t'(level);
   endfunction
 
-  function automatic int unsigned format_bits(input pf_format_e format);
-    unique case (format)
-      FMT_BPSK: return 1;
-      FMT_QPSK: return 2;
-      FMT_8QAM: return 3;
-      default:  return 4;
-    endcase
-  endfunction
-
   lane_codes_t [P-1:0] lane_codes;
   lane_codes_t [P-1:0] slot_codes;
   logic [P-1:0] slot_valid;
   logic [$clog2(PILOTS_MAX+1)-1:0] pilots_before[P];
   logic [LLR_FIELDS-1:0][LLR_W-1:0] fields;
-  logic [LLR_COUNT_W-1:0] count;
-  logic [$clog2(P+1)-1:0] data_lanes;
 
   always_comb begin
     for (int lane = 0; lane < P; lane++) begin
@@ -180,11 +181,6 @@ module pf_demap
           end
         end
       end
-    end
-
-    data_lanes = '0;
-    for (int slot = 0; slot < P; slot++) begin
-      data_lanes = data_lanes + {{($bits(data_lanes) - 1) {1'b0}}, slot_valid[slot]};
     end
   end
 
@@ -218,7 +214,6 @@ module pf_demap
         end
       end
     end
-    count = LLR_COUNT_W'(int'(data_lanes) * POLS * format_bits(desc_at[2].cfg.format));
   end
 
   logic [OUT_DATA_W-1:0] llr_3_q;
@@ -227,7 +222,7 @@ module pf_demap
 
   always_ff @(posedge clk_i) begin
     llr_3_q   <= fields;
-    count_3_q <= count;
+    count_3_q <= count_2_q;
     lock_3_q  <= lock_2_q;
   end
 
