@@ -24,28 +24,35 @@ module pf_pilot
 
   localparam int unsigned HISTORY = PERIOD_MAX;  // hunt table entries, by symbol time
   localparam int unsigned TIME_W = $clog2(HISTORY);
-  localparam int unsigned HUNT_W = PERIOD_W;
+  localparam int unsigned HUNT_W = PERIOD_W + $clog2(LOCK_HITS);
   localparam int unsigned LANE_W = $clog2(P);
   localparam int unsigned ROWS = HISTORY / P;
   localparam int unsigned ROW_W = TIME_W - LANE_W;
   localparam int unsigned BAD_W = $clog2(LOSS_FRAMES);
 
   `PF_STATIC_ASSERT(PeriodAboveBlock, PERIOD_MIN > P, "a block must hold at most one pilot pair")
+  `PF_STATIC_ASSERT(HitsPowerOfTwo, LOCK_HITS == 2 ** $clog2(LOCK_HITS), "the hunt length is a shift")
 
   typedef logic [1:0] quad_t;
+  typedef logic [PERIOD_W-1:0] position_t;
 
   typedef struct packed {
-    logic [SCORE_W-1:0] score;
+    logic [SCORE_W-1:0] run;  // hits in a row at this time, saturating at LOCK_HITS
     quad_t quad_y;
     quad_t quad_x;
   } hunt_entry_t;
 
   typedef struct packed {
+    position_t count;  // frame position of lane 0
+    logic [ROW_W-1:0] write_row;  // table row of lane 0
+    logic [ROW_W-1:0] read_row;  // table row one period before lane 0
+  } frame_state_t;
+
+  typedef struct packed {
     pf_lock_e state;
-    logic [PERIOD_W-1:0] count;  // frame position of lane 0
-    logic [TIME_W-1:0] time_base;  // symbol time of lane 0
-    logic [HUNT_W-1:0] hunted;  // lanes processed since HUNT was entered
-    logic [PERIOD_W-1:0] pilot_pos;
+    logic [HUNT_W-1:0] hunt_left;  // HUNT lanes before a lane may lock
+    position_t pilot_pos;
+    position_t pilot_next;
     logic swap;
     quad_t [POLS-1:0] rotation;
     logic [POLS-1:0] cand_valid;
@@ -77,6 +84,15 @@ module pf_pilot
     return quadrant(value);
   endfunction
 
+  // A score counts hits at one position in consecutive HUNT frames and every
+  // position is new in the first frame, so a score reaches LOCK_HITS exactly
+  // when the last LOCK_HITS frames all hit and HUNT has run LOCK_HITS frames.
+  // The hit runs depend on the input alone and are kept in stage 1; the lock
+  // loop only counts the HUNT lanes down.
+  function automatic logic [HUNT_W-1:0] hunt_length(input position_t period);
+    return HUNT_W'(period) << $clog2(LOCK_HITS);
+  endfunction
+
   // DESCRIPTORS
   pf_desc_t [LAT_PILOT:0] desc_at;
 
@@ -91,36 +107,108 @@ module pf_pilot
 
   assign desc_o = desc_at[LAT_PILOT];
 
-  // STAGE 1: QUADRANTS
-  sym_block_t sym_1_q;
-  quad_t [P-1:0][POLS-1:0] quad_1_q;
-
-  always_ff @(posedge clk_i) begin
-    sym_1_q <= s_i;
-    for (int lane = 0; lane < P; lane++) begin
-      for (int pol = 0; pol < POLS; pol++) begin
-        quad_1_q[lane][pol] <= sector(s_i[pol][lane], desc_i.cfg.format);
-      end
-    end
-  end
-
-  // STAGE 2: LOCK LOOP
-  // Every per-context state, the hunt table included, is read and written in
-  // this stage, so blocks of one context may follow back to back.
-  lock_state_t [CONTEXTS-1:0] state_q;
+  // STAGE 1: FRAME POSITIONS AND HIT RUNS
+  // The frame counters and the hunt table are read and written in this
+  // stage only, so blocks of one context may follow back to back.
+  frame_state_t [CONTEXTS-1:0] frame_q;
   hunt_entry_t [CONTEXTS-1:0][ROWS-1:0][P-1:0] table_q;
 
-  lock_state_t current;
-  lock_state_t next;
-  logic [TIME_W-1:0] read_start;
-  logic [ROW_W-1:0] read_row;
+  frame_state_t frame;
+  frame_state_t frame_next;
+  position_t period_in;
+  logic pilots_in;
+  logic [TIME_W-1:0] start_read;
   logic [LANE_W-1:0] read_offset;
   hunt_entry_t [2*P-1:0] window;
   hunt_entry_t [P-1:0] seen;
   hunt_entry_t [P-1:0] written;
-  logic [PERIOD_W-1:0] period;
+  quad_t [P-1:0][POLS-1:0] quad_in;
+  logic [P-1:0] run_full;
+  position_t [P:0] position_in;
+
+  always_comb begin
+    period_in = desc_i.cfg.pilot_period;
+    pilots_in = (period_in != '0);
+    start_read = TIME_W'(HISTORY) - TIME_W'(period_in);
+    read_offset = start_read[LANE_W-1:0];
+    if (desc_i.restart) begin
+      frame.count = '0;
+      frame.write_row = '0;
+      frame.read_row = start_read[TIME_W-1:LANE_W];
+    end else begin
+      frame = frame_q[desc_i.ctx];
+    end
+
+    // Lane positions, lane P being lane 0 of the next block
+    for (int lane = 0; lane <= P; lane++) begin
+      logic [PERIOD_W:0] sum;
+      sum = {1'b0, frame.count} + (PERIOD_W + 1)'(lane);
+      position_in[lane] = (sum >= {1'b0, period_in}) ? PERIOD_W'(sum - {1'b0, period_in}) :
+          PERIOD_W'(sum);
+    end
+
+    // Hit runs, from the entries one period ago
+    window = {table_q[desc_i.ctx][frame.read_row+1'b1], table_q[desc_i.ctx][frame.read_row]};
+    seen = window[read_offset+:P];
+    for (int lane = 0; lane < P; lane++) begin
+      logic hit;
+      for (int pol = 0; pol < POLS; pol++) begin
+        quad_in[lane][pol] = sector(s_i[pol][lane], desc_i.cfg.format);
+      end
+      hit = (seen[lane].quad_x == quad_in[lane][0]) && (seen[lane].quad_y == quad_in[lane][1]);
+      written[lane].quad_x = quad_in[lane][0];
+      written[lane].quad_y = quad_in[lane][1];
+      if (!hit) begin
+        written[lane].run = '0;
+      end else if (seen[lane].run >= SCORE_W'(LOCK_HITS)) begin
+        written[lane].run = SCORE_W'(LOCK_HITS);
+      end else begin
+        written[lane].run = seen[lane].run + 1'b1;
+      end
+      run_full[lane] = (written[lane].run == SCORE_W'(LOCK_HITS));
+    end
+
+    frame_next.count = position_in[P];
+    frame_next.write_row = frame.write_row + 1'b1;
+    frame_next.read_row = frame.read_row + 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_q <= '0;
+    end else if (desc_i.valid) begin
+      frame_q[desc_i.ctx] <= frame_next;
+    end
+  end
+
+  // The table needs no reset. A run is full only after LOCK_HITS hits in a
+  // row, whatever the entry held before, so the update saturates on >= to
+  // stay exact from an unreset entry above LOCK_HITS.
+  always_ff @(posedge clk_i) begin
+    if (desc_i.valid && pilots_in) begin
+      table_q[desc_i.ctx][frame.write_row] <= written;
+    end
+  end
+
+  sym_block_t sym_1_q;
+  quad_t [P-1:0][POLS-1:0] quad_1_q;
+  logic [P-1:0] run_full_1_q;
+  position_t [P:0] position_1_q;
+
+  always_ff @(posedge clk_i) begin
+    sym_1_q <= s_i;
+    quad_1_q <= quad_in;
+    run_full_1_q <= run_full;
+    position_1_q <= position_in;
+  end
+
+  // STAGE 2: LOCK LOOP
+  lock_state_t [CONTEXTS-1:0] state_q;
+
+  lock_state_t current;
+  lock_state_t next;
+  position_t period;
   logic pilots_on;
-  logic [P-1:0][PERIOD_W-1:0] position;
   logic [P-1:0] at_first;
   logic [P-1:0] at_second;
   logic [P-1:0] reached;
@@ -135,7 +223,7 @@ module pf_pilot
   quad_t [POLS-1:0] second_quad;
   quad_t [POLS-1:0] stream_first;
   quad_t [POLS-1:0] stream_second;
-  logic [PERIOD_W-1:0] pilot_next;
+  logic [HUNT_W:0] hunt_step;
   logic good;
   logic new_swap;
   quad_t [POLS-1:0] new_rotation;
@@ -144,46 +232,20 @@ module pf_pilot
   logic slipped;
 
   always_comb begin
-    current = desc_at[1].restart ? LOCK_INIT : state_q[desc_at[1].ctx];
     period = desc_at[1].cfg.pilot_period;
-    read_start = current.time_base - TIME_W'(period);
-    read_row = read_start[TIME_W-1:LANE_W];
-    read_offset = read_start[LANE_W-1:0];
-    window = {table_q[desc_at[1].ctx][read_row+1'b1], table_q[desc_at[1].ctx][read_row]};
     pilots_on = (period != '0);
-    pilot_next = (current.pilot_pos + 1'b1 == period) ? '0 : current.pilot_pos + 1'b1;
-
-    // Lane positions and pilot lanes
-    for (int lane = 0; lane < P; lane++) begin
-      logic [PERIOD_W:0] sum;
-      sum = {1'b0, current.count} + (PERIOD_W + 1)'(lane);
-      position[lane] = (sum >= {1'b0, period}) ? PERIOD_W'(sum - {1'b0, period}) : PERIOD_W'(sum);
-      at_first[lane] = pilots_on && (position[lane] == current.pilot_pos);
-      at_second[lane] = pilots_on && (position[lane] == pilot_next);
+    current = state_q[desc_at[1].ctx];
+    if (desc_at[1].restart) begin
+      current = LOCK_INIT;
+      current.hunt_left = hunt_length(period);
     end
 
-    // Hunt table, entries from one period ago by symbol time. A lane not
-    // processed in HUNT is written as a first visit, because a hunt entered
-    // later in the same block must not see an old score.
-    seen = window[read_offset+:P];
+    // Pilot lanes and lanes that may lock
     for (int lane = 0; lane < P; lane++) begin
-      logic fresh;
-      logic hit;
-      fresh = (current.state != LOCK_HUNT)
-          || (((HUNT_W + 1)'(current.hunted) + (HUNT_W + 1)'(lane)) < (HUNT_W + 1)'(period));
-      hit = !fresh && (seen[lane].quad_x == quad_1_q[lane][0])
-          && (seen[lane].quad_y == quad_1_q[lane][1]);
-      written[lane].quad_x = quad_1_q[lane][0];
-      written[lane].quad_y = quad_1_q[lane][1];
-      if (fresh || !hit) begin
-        written[lane].score = '0;
-      end else if (seen[lane].score == '1) begin
-        written[lane].score = seen[lane].score;
-      end else begin
-        written[lane].score = seen[lane].score + 1'b1;
-      end
-      reached[lane] = pilots_on && (current.state == LOCK_HUNT)
-          && (written[lane].score == SCORE_W'(LOCK_HITS));
+      at_first[lane] = pilots_on && (position_1_q[lane] == current.pilot_pos);
+      at_second[lane] = pilots_on && (position_1_q[lane] == current.pilot_next);
+      reached[lane] = pilots_on && (current.state == LOCK_HUNT) && run_full_1_q[lane]
+          && (current.hunt_left <= HUNT_W'(lane));
     end
 
     // First lane whose score reaches the lock threshold
@@ -232,7 +294,8 @@ module pf_pilot
       LOCK_HUNT: begin
         if (found) begin
           next.state = LOCK_VERIFY;
-          next.pilot_pos = position[found_lane];
+          next.pilot_pos = position_1_q[found_lane];
+          next.pilot_next = position_1_q[found_lane+1];
           next.first_valid = 1'b0;
         end
       end
@@ -304,6 +367,7 @@ module pf_pilot
     endcase
 
     // Entering HUNT clears the correction and restarts the hunt count
+    hunt_step = {1'b0, current.hunt_left} - (HUNT_W + 1)'(P);
     if (next.state == LOCK_HUNT && current.state != LOCK_HUNT) begin
       next.swap = 1'b0;
       next.rotation = '0;
@@ -311,10 +375,9 @@ module pf_pilot
       next.cand = '0;
       next.bad = '0;
       next.first_valid = 1'b0;
-      next.hunted = HUNT_W'(P - 1 - int'(second_lane));
+      next.hunt_left = hunt_length(period) - HUNT_W'(P - 1) + HUNT_W'(second_lane);
     end else if (next.state == LOCK_HUNT) begin
-      next.hunted = ((HUNT_W + 1)'(current.hunted) + (HUNT_W + 1)'(P) >= (HUNT_W + 1)'(period)) ?
-          period : current.hunted + HUNT_W'(P);
+      next.hunt_left = hunt_step[HUNT_W] ? '0 : hunt_step[HUNT_W-1:0];
     end
 
     new_swap = next.swap;
@@ -323,11 +386,6 @@ module pf_pilot
     for (int lane = 0; lane < P; lane++) begin
       after_change[lane] = change && (LANE_W'(lane) > second_lane);
     end
-
-    next.count = ({1'b0, current.count} + (PERIOD_W + 1)'(P) >= {1'b0, period}) ?
-        PERIOD_W'({1'b0, current.count} + (PERIOD_W + 1)'(P) - {1'b0, period}) :
-        current.count + PERIOD_W'(P);
-    next.time_base = current.time_base + TIME_W'(P);
 
     if (!pilots_on) begin
       next = LOCK_INIT;
@@ -339,14 +397,6 @@ module pf_pilot
       state_q <= '0;
     end else if (desc_at[1].valid) begin
       state_q[desc_at[1].ctx] <= next;
-    end
-  end
-
-  // The table needs no reset: an entry is only used once the hunt has
-  // written it in the current hunt.
-  always_ff @(posedge clk_i) begin
-    if (desc_at[1].valid && pilots_on) begin
-      table_q[desc_at[1].ctx][current.time_base[TIME_W-1:LANE_W]] <= written;
     end
   end
 
