@@ -199,3 +199,88 @@ indexed by context are ``[CONTEXTS-1:0]``.
 - ``event_i[c]`` (``pf_ctx_event_t``), ``bad_tdest_i``
 - ``slot_i``, ``round_i``, ``group_owner_i``, ``group_held_i``,
   ``group_draining_i``
+
+FFE
+---
+
+``pf_ffe`` holds one ``pf_ffe_lane`` per output symbol and a descriptor line
+(``pf_desc_line``) of ``LAT_FFE`` stages. A lane has three logic stages and
+pads the rest of the budget with registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - the four products of each tap (both inputs, real and imaginary parts)
+       summed into one term
+   * - 2
+     - the ``TAPS`` terms and the rounding half summed into the 28-bit
+       accumulator
+   * - 3
+     - shift by ``FFE_SHIFT`` and saturation to 12 bits
+
+The FFE holds no per-context state. Taps and the extended samples come with
+the block from ``pf_ctx_store``.
+
+Pilot unit
+----------
+
+``pf_pilot`` runs the lock state machine of the specification for all
+``P`` lanes of a block in one cycle. Two per-context recurrences are kept
+apart, so that each closes in its own stage:
+
+- Stage 1 holds the frame counters and the hunt table. The table stores, by
+  symbol time, the sector pair of each lane and the run of hits (the pair
+  equal to the pair one period earlier), saturating at ``LOCK_HITS``. Both
+  depend on the input stream alone.
+- Stage 2 holds the lock state: HUNT, VERIFY or LOCKED, the pilot position,
+  swap, rotations, slip candidates, the bad-frame count and a first pilot
+  waiting for its pair in the next block.
+- Stage 3 swaps and rotates the streams lane by lane and registers the pilot
+  mask and the lock bit.
+
+A score of the specification counts hits at one frame position in
+consecutive HUNT frames, and every position is new in the first HUNT frame.
+A score therefore reaches ``LOCK_HITS`` exactly when the last ``LOCK_HITS``
+hits at that position are all set and HUNT has run ``LOCK_HITS`` frames. We
+keep the hit run in stage 1 and only a count of the HUNT lanes still to go
+(``hunt_left``) in the lock state. A lane may lock when its run is full and
+``hunt_left`` is at most its lane index. Entering HUNT sets ``hunt_left`` to
+``LOCK_HITS*N`` less the HUNT lanes already processed in that block, and
+every later HUNT block takes ``P`` off, stopping at zero.
+
+Table entries are not reset. A run only counts once ``LOCK_HITS`` frames of
+the current generation have hit, so entries of an older generation are never
+used. The table spans ``PERIOD_MAX`` symbols, so the entry one period back is
+always present.
+
+The sector is the quadrant for DP-QPSK and DP-16-QAM and the sign of the
+in-phase part (0 or 2) for DP-BPSK and DP-8-QAM, taken from the block's
+configuration snapshot. The rest of the state machine is the same for every
+format, because half-turn sectors make every rotation and slip 0 or 2.
+
+Demapper
+--------
+
+``pf_demap`` has four stages and no per-context state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - the metrics of the block's format: ``x``, ``y``, ``g0`` and ``g1``
+   * - 2
+     - metrics times ``llr_scale``, and the LLR count from the number of
+       non-pilot lanes
+   * - 3
+     - shift and saturation to 5-bit or 4-bit codes, pilot lanes squeezed out
+       and the fields packed for the format
+   * - 4
+     - output register
+
+A block holds at most two pilot lanes, so output slot ``j`` takes lane ``j``,
+``j+1`` or ``j+2``.
