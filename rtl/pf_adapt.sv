@@ -24,13 +24,16 @@ module pf_adapt
   // Stages count cycles after AT_PILOT.
   localparam int unsigned ST_COUNT = 1;
   localparam int unsigned ST_MODE = 2;
-  localparam int unsigned ST_ERROR = 4;
-  localparam int unsigned ST_SELECT = 5;
-  localparam int unsigned ST_CONTRIB = 7;
-  localparam int unsigned ST_SUM = 8;
-  localparam int unsigned ST_DELTA = 10;
-  localparam int unsigned ST_UPDATE = 11;
+  localparam int unsigned ST_RADII = 2;
+  localparam int unsigned ST_ROTATED = 4;
+  localparam int unsigned ST_ERROR = 5;
+  localparam int unsigned ST_SELECT = 6;
+  localparam int unsigned ST_CONTRIB = 8;
+  localparam int unsigned ST_SUM = 9;
+  localparam int unsigned ST_DELTA = 11;
+  localparam int unsigned ST_UPDATE = 12;
   localparam int unsigned UPDATE_AT = AT_PILOT + ST_UPDATE;
+  localparam int unsigned RING_LAT = 5;  // pf_adapt_cma
 
   // Both delay lines share one write pointer and read at a fixed distance behind it.
   localparam int unsigned DELAY_DEPTH = 64;
@@ -49,38 +52,53 @@ module pf_adapt
   localparam int unsigned MASK_W = (1 << UPD_LOG2_W) - 1;
   localparam int unsigned DELTA_W = TAP_STORE_W;
 
+  // Ring lists in units of L^2, padded to RINGS entries by repeating the last
+  localparam int unsigned RINGS = 3;
+  localparam int unsigned RING_NUMBER_W = 5;
+  localparam logic [RING_NUMBER_W-1:0] RING_BPSK = 1;
+  localparam logic [RING_NUMBER_W-1:0] RING_INNER = 2;
+  localparam logic [RING_NUMBER_W-1:0] RING_MIDDLE = 10;
+  localparam logic [RING_NUMBER_W-1:0] RING_OUTER = 18;
+  localparam int unsigned LEVEL_SQ_W = 2 * LEVEL_W;
+  localparam int unsigned RING_PRODUCT_W = LEVEL_SQ_W + RING_NUMBER_W;
+  localparam int unsigned RING_W = RING_PRODUCT_W - CMA_MAG_SHIFT;
+
   localparam int unsigned X = 0;
   localparam int unsigned Y = 1;
 
   typedef csample_t [TAPS-1:0] window_t;
   typedef window_t [ADAPT_SYMS-1:0] pol_windows_t;
   typedef pol_windows_t [POLS-1:0] windows_t;  // [input][lane]
-  typedef cplx_t [ADAPT_SYMS-1:0] lanes_t;
+  typedef cplx_t [POLS-1:0][ADAPT_SYMS-1:0] lanes_t;  // [output][lane]
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [CONTRIB_W-1:0] contrib_t;
   typedef logic signed [TOTAL_W-1:0] total_t;
   typedef logic signed [GRAD_W-1:0] grad_t;
   typedef logic signed [DELTA_W-1:0] delta_t;
   typedef grad_t [POLS-1:0][POLS-1:0][TAPS-1:0] grad_part_t;  // [output][input][tap]
+  typedef logic [RING_W-1:0] ring_t;
 
   // DESCRIPTOR PIPELINE
   // Each stage reads only the fields it needs, and synthesis trims the rest.
-  pf_desc_t [ST_DELTA:1] desc_q;
-  logic [ST_DELTA:1] valid_q;
+  pf_desc_t [ST_DELTA:0] stage_desc;
   logic [ST_DELTA:ST_COUNT] ends_q;  // block ends an update period
+  logic [ST_DELTA:ST_MODE] cma_q;  // block is in CMA mode
+  logic [ST_DELTA:ST_MODE] rde_q;  // block is in radius-directed mode
   logic [ST_DELTA:ST_MODE] dd_q;  // block is in decision-directed mode
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= {valid_q[ST_DELTA-1:1], feed_desc_i.valid};
-    end
-  end
+  pf_desc_line #(
+      .DEPTH(ST_DELTA)
+  ) u_desc_line (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .desc_i (feed_desc_i),
+      .stage_o(stage_desc)
+  );
 
   always_ff @(posedge clk_i) begin
-    desc_q <= {desc_q[ST_DELTA-1:1], feed_desc_i};
     ends_q[ST_DELTA:ST_COUNT+1] <= ends_q[ST_DELTA-1:ST_COUNT];
+    cma_q[ST_DELTA:ST_MODE+1] <= cma_q[ST_DELTA-1:ST_MODE];
+    rde_q[ST_DELTA:ST_MODE+1] <= rde_q[ST_DELTA-1:ST_MODE];
     dd_q[ST_DELTA:ST_MODE+1] <= dd_q[ST_DELTA-1:ST_MODE];
   end
 
@@ -113,18 +131,18 @@ module pf_adapt
 
   // PERIOD COUNT AND MODE
   logic [CONTEXTS-1:0][CMA_PERIODS_W-1:0] periods_q;
-  logic [CONTEXTS-1:0] dd_mode_q;
+  logic [CONTEXTS-1:0] past_cma_q;
   logic [CMA_PERIODS_W-1:0] periods_before;
   logic [CMA_PERIODS_W-1:0] periods_after;
-  logic block_dd;
+  logic block_past_cma;
 
   always_comb begin
-    periods_before = periods_q[desc_q[ST_COUNT].ctx];
-    if (desc_q[ST_COUNT].restart) begin
+    periods_before = periods_q[stage_desc[ST_COUNT].ctx];
+    if (stage_desc[ST_COUNT].restart) begin
       periods_before = '0;
     end
-    block_dd = periods_before >= desc_q[ST_COUNT].cfg.cma_periods;
-    periods_after = periods_before;
+    block_past_cma = periods_before >= stage_desc[ST_COUNT].cfg.cma_periods;
+    periods_after  = periods_before;
     if (ends_q[ST_COUNT] && (periods_before != '1)) begin
       periods_after = periods_before + 1'b1;
     end
@@ -132,19 +150,62 @@ module pf_adapt
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      periods_q <= '0;
-      dd_mode_q <= '0;
-    end else if (valid_q[ST_COUNT]) begin
-      periods_q[desc_q[ST_COUNT].ctx] <= periods_after;
-      dd_mode_q[desc_q[ST_COUNT].ctx] <= block_dd;
+      periods_q  <= '0;
+      past_cma_q <= '0;
+    end else if (stage_desc[ST_COUNT].valid) begin
+      periods_q[stage_desc[ST_COUNT].ctx]  <= periods_after;
+      past_cma_q[stage_desc[ST_COUNT].ctx] <= block_past_cma;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    dd_q[ST_MODE] <= block_dd;
+    cma_q[ST_MODE] <= !block_past_cma;
+    rde_q[ST_MODE] <= block_past_cma && stage_desc[ST_COUNT].cfg.rde;
+    dd_q[ST_MODE]  <= block_past_cma && !stage_desc[ST_COUNT].cfg.rde;
   end
 
-  assign dd_mode_o = dd_mode_q;
+  assign dd_mode_o = past_cma_q;
+
+  // RING RADII
+  // In CMA mode every entry is the CMA radius, so the nearest-ring choice
+  // has no effect and the same error unit serves both modes.
+  logic [LEVEL_SQ_W-1:0] level_sq_q;
+  ring_t [RINGS-1:0] radius_d;
+  ring_t [RINGS-1:0] radius_q;
+
+  always_ff @(posedge clk_i) begin
+    level_sq_q <= feed_desc_i.cfg.sym_level * feed_desc_i.cfg.sym_level;
+  end
+
+  function automatic ring_t ring_radius(input logic [LEVEL_SQ_W-1:0] level_sq,
+                                        input logic [RING_NUMBER_W-1:0] ring);
+    logic [RING_PRODUCT_W-1:0] scaled;
+    scaled = RING_PRODUCT_W'(ring) * RING_PRODUCT_W'(level_sq);
+    return RING_W'(scaled >> CMA_MAG_SHIFT);
+  endfunction
+
+  always_comb begin
+    unique case (stage_desc[ST_COUNT].cfg.format)
+      FMT_BPSK: radius_d = {RINGS{ring_radius(level_sq_q, RING_BPSK)}};
+      FMT_QPSK: radius_d = {RINGS{ring_radius(level_sq_q, RING_INNER)}};
+      FMT_8QAM: begin
+        radius_d = {RINGS{ring_radius(level_sq_q, RING_MIDDLE)}};
+        radius_d[0] = ring_radius(level_sq_q, RING_INNER);
+      end
+      default: begin
+        radius_d[0] = ring_radius(level_sq_q, RING_INNER);
+        radius_d[1] = ring_radius(level_sq_q, RING_MIDDLE);
+        radius_d[2] = ring_radius(level_sq_q, RING_OUTER);
+      end
+    endcase
+    if (!block_past_cma) begin
+      radius_d = {RINGS{RING_W'(stage_desc[ST_COUNT].cfg.cma_radius)}};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    radius_q <= radius_d;
+  end
 
   // DELAY LINES
   logic [DELAY_AW-1:0] write_ptr_q;
@@ -171,8 +232,10 @@ module pf_adapt
         end
       end
     end
-    for (int s = 0; s < ADAPT_SYMS; s++) begin
-      lane_in[s] = y_i[X][s*ADAPT_STRIDE];
+    for (int o = 0; o < POLS; o++) begin
+      for (int s = 0; s < ADAPT_SYMS; s++) begin
+        lane_in[o][s] = y_i[o][s*ADAPT_STRIDE];
+      end
     end
   end
 
@@ -184,7 +247,7 @@ module pf_adapt
       .we_i   (ffe_desc_i.valid),
       .waddr_i(write_ptr_q),
       .wdata_i(window_in),
-      .re_i   (valid_q[WINDOW_READ_AT-AT_PILOT]),
+      .re_i   (stage_desc[WINDOW_READ_AT-AT_PILOT].valid),
       .raddr_i(write_ptr_q - DELAY_AW'(WINDOW_DELAY)),
       .rdata_o(window_ram)
   );
@@ -211,9 +274,11 @@ module pf_adapt
   logic signed [POLS-1:0][ADAPT_SYMS-1:0][EPS_W-1:0] eps_re_q;
   logic signed [POLS-1:0][ADAPT_SYMS-1:0][EPS_W-1:0] eps_im_q;
   logic [POLS-1:0][ADAPT_SYMS-1:0][LUT_W-1:0] theta_index_q;
+  cplx_t [POLS-1:0][ADAPT_SYMS-1:0] err_rotated;
   cplx_t [POLS-1:0][ADAPT_SYMS-1:0] err_dd;
-  cplx_t [ADAPT_SYMS-1:0] err_cma;
+  cplx_t [POLS-1:0][ADAPT_SYMS-1:0] err_ring;
   cplx_t [POLS-1:0][ADAPT_SYMS-1:0] err_q;
+  logic error_bpsk;
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < POLS; p++) begin
@@ -236,28 +301,45 @@ module pf_adapt
           .re_i   (eps_re_q[p][s]),
           .im_i   (eps_im_q[p][s]),
           .index_i(theta_index_q[p][s]),
-          .re_o   (err_dd[p][s].re),
-          .im_o   (err_dd[p][s].im)
+          .re_o   (err_rotated[p][s].re),
+          .im_o   (err_rotated[p][s].im)
       );
     end
   end
 
-  for (genvar s = 0; s < ADAPT_SYMS; s++) begin : g_cma
-    pf_adapt_cma u_cma (
-        .clk_i   (clk_i),
-        .rst_ni  (rst_ni),
-        .valid_i (feed_desc_i.valid),
-        .y_i     (lane_q[s]),
-        .radius_i(desc_q[ST_COUNT].cfg.cma_radius),
-        .err_o   (err_cma[s])
-    );
+  always_ff @(posedge clk_i) begin
+    err_dd <= err_rotated;
   end
 
-  // The Y error is zero in CMA mode.
+  for (genvar o = 0; o < POLS; o++) begin : g_ring_pol
+    for (genvar s = 0; s < ADAPT_SYMS; s++) begin : g_ring_lane
+      pf_adapt_cma #(
+          .RINGS (RINGS),
+          .RING_W(RING_W)
+      ) u_ring (
+          .clk_i   (clk_i),
+          .rst_ni  (rst_ni),
+          .valid_i (feed_desc_i.valid),
+          .y_i     (lane_q[o][s]),
+          .radius_i(radius_q),
+          .err_o   (err_ring[o][s])
+      );
+    end
+  end
+
+  // The Y error is zero in CMA mode and, for DP-BPSK, in every mode.
+  assign error_bpsk = stage_desc[ST_ERROR].cfg.format == FMT_BPSK;
+
   always_ff @(posedge clk_i) begin
     for (int s = 0; s < ADAPT_SYMS; s++) begin
-      err_q[X][s] <= dd_q[ST_ERROR] ? err_dd[X][s] : err_cma[s];
+      err_q[X][s] <= dd_q[ST_ERROR] ? err_dd[X][s] : err_ring[X][s];
       err_q[Y][s] <= dd_q[ST_ERROR] ? err_dd[Y][s] : '0;
+      if (rde_q[ST_ERROR]) begin
+        err_q[Y][s] <= err_ring[Y][s];
+      end
+      if (error_bpsk) begin
+        err_q[Y][s] <= '0;
+      end
     end
   end
 
@@ -324,9 +406,9 @@ module pf_adapt
         for (int t = 0; t < TAPS; t++) begin
           total_t base_re;
           total_t base_im;
-          base_re = TOTAL_W'(acc_re_q[desc_q[ST_CONTRIB].ctx][o][i][t]);
-          base_im = TOTAL_W'(acc_im_q[desc_q[ST_CONTRIB].ctx][o][i][t]);
-          if (desc_q[ST_CONTRIB].restart) begin
+          base_re = TOTAL_W'(acc_re_q[stage_desc[ST_CONTRIB].ctx][o][i][t]);
+          base_im = TOTAL_W'(acc_im_q[stage_desc[ST_CONTRIB].ctx][o][i][t]);
+          if (stage_desc[ST_CONTRIB].restart) begin
             base_re = '0;
             base_im = '0;
           end
@@ -341,7 +423,7 @@ module pf_adapt
 
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < CONTEXTS; c++) begin
-      if (valid_q[ST_CONTRIB] && (desc_q[ST_CONTRIB].ctx == CTX_W'(c))) begin
+      if (stage_desc[ST_CONTRIB].valid && (stage_desc[ST_CONTRIB].ctx == CTX_W'(c))) begin
         for (int o = 0; o < POLS; o++) begin
           for (int i = 0; i < POLS; i++) begin
             for (int t = 0; t < TAPS; t++) begin
@@ -372,7 +454,7 @@ module pf_adapt
   logic [POLS-1:0][POLS-1:0][TAPS-1:0] half_re_q;  // rounding bit below the shift
   logic [POLS-1:0][POLS-1:0][TAPS-1:0] half_im_q;
 
-  assign mu = dd_q[ST_SUM] ? desc_q[ST_SUM].cfg.mu_dd : desc_q[ST_SUM].cfg.mu_cma;
+  assign mu = cma_q[ST_SUM] ? stage_desc[ST_SUM].cfg.mu_cma : stage_desc[ST_SUM].cfg.mu_dd;
 
   always_ff @(posedge clk_i) begin
     for (int o = 0; o < POLS; o++) begin
@@ -435,7 +517,8 @@ module pf_adapt
   endfunction
 
   // UPDATE
-  // In CMA mode the Y rows are the time-reversed conjugates of the X rows.
+  // In CMA mode, and for DP-BPSK in every mode, the Y rows are the
+  // time-reversed conjugates of the X rows.
   logic update_valid_q;
   logic [CTX_W-1:0] update_ctx_q;
   logic [GEN_W-1:0] update_gen_q;
@@ -445,7 +528,7 @@ module pf_adapt
 
   always_comb begin
     delta_out = delta_q;
-    if (!dd_q[ST_DELTA]) begin
+    if (cma_q[ST_DELTA] || (stage_desc[ST_DELTA].cfg.format == FMT_BPSK)) begin
       for (int t = 0; t < TAPS; t++) begin
         delta_out[Y][Y][t].re = delta_q[X][X][TAPS-1-t].re;
         delta_out[Y][Y][t].im = negate_sat(delta_q[X][X][TAPS-1-t].im);
@@ -459,14 +542,14 @@ module pf_adapt
     if (!rst_ni) begin
       update_valid_q <= 1'b0;
     end else begin
-      update_valid_q <= valid_q[ST_DELTA] && ends_q[ST_DELTA] && desc_q[ST_DELTA].cfg.adapt_en;
+      update_valid_q <= stage_desc[ST_DELTA].valid && ends_q[ST_DELTA] && stage_desc[ST_DELTA].cfg.adapt_en;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    update_ctx_q <= desc_q[ST_DELTA].ctx;
-    update_gen_q <= desc_q[ST_DELTA].gen;
-    update_target_q <= desc_q[ST_DELTA].seq + SEQ_W'(desc_q[ST_DELTA].cfg.delay);
+    update_ctx_q <= stage_desc[ST_DELTA].ctx;
+    update_gen_q <= stage_desc[ST_DELTA].gen;
+    update_target_q <= stage_desc[ST_DELTA].seq + SEQ_W'(stage_desc[ST_DELTA].cfg.delay);
     update_delta_q <= delta_out;
   end
 
@@ -482,7 +565,10 @@ module pf_adapt
   `PF_STATIC_ASSERT(UpdateInTime, UPDATE_AT <= UPDATE_DEADLINE, "update leaves after the deadline")
   `PF_STATIC_ASSERT(DelayFits, WINDOW_DELAY < DELAY_DEPTH && LANE_DELAY < DELAY_DEPTH,
                     "delay lines too short")
-  `PF_STATIC_ASSERT(RotateAligned, ST_ERROR == 1 + ROTATE_LAT, "rotator latency changed")
+  `PF_STATIC_ASSERT(RotateAligned, ST_ROTATED == 1 + ROTATE_LAT, "rotator latency changed")
+  `PF_STATIC_ASSERT(RingAligned, ST_ERROR == RING_LAT && ST_RADII == 2,
+                    "ring error latency changed")
+  `PF_STATIC_ASSERT(RingFits, RING_W >= RADIUS_W, "ring radius narrower than the CMA radius")
   `PF_STATIC_ASSERT(LanesFit, ADAPT_STRIDE * ADAPT_SYMS == P, "adapted lanes must divide P")
 
   `PF_ASSERT_KNOWN(UpdateValidKnown, update_o.valid)
@@ -490,7 +576,9 @@ module pf_adapt
   `PF_ASSERT_KNOWN_IF(FeedKnown, feed_i, feed_desc_i.valid)
   `PF_ASSERT_KNOWN_IF(WindowKnown, ffe_ext_i, ffe_desc_i.valid)
   `PF_ASSERT_KNOWN_IF(LaneKnown, y_i, y_desc_i.valid)
-  `PF_ASSERT_NEVER(AccumulatorOverflow, valid_q[ST_CONTRIB] && acc_overflow)
+  `PF_ASSERT_NEVER(AccumulatorOverflow, stage_desc[ST_CONTRIB].valid && acc_overflow)
+  `PF_ASSERT(OneMode, stage_desc[ST_MODE].valid |-> $onehot({cma_q[ST_MODE], rde_q[ST_MODE],
+                                                             dd_q[ST_MODE]}))
 
 `ifndef PF_ASSERT_OFF
   // The alignment and deadline checks look back across the whole pipeline on
@@ -537,23 +625,23 @@ module pf_adapt
   logic [MASK_W:0] period_length;
 
   always_comb begin
-    period_blocks = period_blocks_q[desc_q[ST_DELTA].ctx] + 1'b1;
-    if (desc_q[ST_DELTA].restart) begin
+    period_blocks = period_blocks_q[stage_desc[ST_DELTA].ctx] + 1'b1;
+    if (stage_desc[ST_DELTA].restart) begin
       period_blocks = (MASK_W + 1)'(1);
     end
-    period_length = (MASK_W + 1)'(1) << desc_q[ST_DELTA].cfg.upd_log2;
+    period_length = (MASK_W + 1)'(1) << stage_desc[ST_DELTA].cfg.upd_log2;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       period_blocks_q <= '0;
-    end else if (valid_q[ST_DELTA]) begin
-      period_blocks_q[desc_q[ST_DELTA].ctx] <= ends_q[ST_DELTA] ? '0 : period_blocks;
+    end else if (stage_desc[ST_DELTA].valid) begin
+      period_blocks_q[stage_desc[ST_DELTA].ctx] <= ends_q[ST_DELTA] ? '0 : period_blocks;
     end
   end
 
   `PF_ASSERT(OneUpdatePerPeriod,
-             valid_q[ST_DELTA] |-> ends_q[ST_DELTA] == (period_blocks == period_length))
+             stage_desc[ST_DELTA].valid |-> ends_q[ST_DELTA] == (period_blocks == period_length))
   `PF_ASSERT(UpdateAtPeriodEnd, update_valid_q |-> $past(ends_q[ST_DELTA]))
 `endif
 

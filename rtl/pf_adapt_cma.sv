@@ -1,53 +1,89 @@
-// Constant-modulus error of one FFE output symbol.
+// Modulus error of one FFE output symbol against the nearest of a list of radii.
 
 `include "pf_assert.svh"
 
 module pf_adapt_cma
   import pf_pkg::*;
-(
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  logic                 valid_i,
-    input  cplx_t                y_i,
-    input  logic  [RADIUS_W-1:0] radius_i,  // one cycle after y_i
-    output cplx_t                err_o
+#(
+    parameter int unsigned RINGS  = 3,
+    parameter int unsigned RING_W = 19
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          valid_i,
+    input  cplx_t                         y_i,
+    input  logic  [RINGS-1:0][RING_W-1:0] radius_i,  // two cycles after y_i, ascending
+    output cplx_t                         err_o
 );
 
   localparam int unsigned SQUARE_W = 2 * SYM_W;
   localparam int unsigned POWER_W = SQUARE_W + 1;
-  localparam int unsigned GAIN_W = RADIUS_W + 2;
+  localparam int unsigned MAG_W = POWER_W - CMA_MAG_SHIFT;
+  localparam int unsigned GAIN_W = RING_W + 1;
+  localparam int unsigned SPAN_W = RING_W + 2;
   localparam int unsigned PRODUCT_W = SYM_W + GAIN_W;
   localparam int unsigned ROUNDED_W = PRODUCT_W - CMA_ERR_SHIFT + 1;
+  localparam int unsigned LATENCY = 5;
 
+  typedef logic signed [GAIN_W-1:0] gain_t;
+
+  cplx_t [LATENCY-2:1] y_q;
   logic signed [SQUARE_W-1:0] square_re_q;
   logic signed [SQUARE_W-1:0] square_im_q;
   logic signed [POWER_W-1:0] power;
-  logic signed [GAIN_W-1:0] gain_q;
-  cplx_t y_q;
-  cplx_t y_qq;
+  logic signed [MAG_W-1:0] magnitude_q;
+  gain_t [RINGS-1:0] ring_gain;
+  logic [RINGS-2:0] nearer;  // ring k is at least as near as ring k+1
+  gain_t gain_q;
   logic signed [PRODUCT_W-1:0] product_re_q;
   logic signed [PRODUCT_W-1:0] product_im_q;
-  logic [3:0] valid_q;
+  logic [LATENCY-1:0] valid_q;
+
+  always_ff @(posedge clk_i) begin
+    y_q <= {y_q[LATENCY-3:1], y_i};
+  end
 
   // SQUARES
   always_ff @(posedge clk_i) begin
     square_re_q <= y_i.re * y_i.re;
     square_im_q <= y_i.im * y_i.im;
-    y_q <= y_i;
   end
 
-  // GAIN
+  // MAGNITUDE
   assign power = POWER_W'(square_re_q) + POWER_W'(square_im_q);
 
   always_ff @(posedge clk_i) begin
-    gain_q <= $signed({2'b00, radius_i}) - GAIN_W'(power >>> CMA_MAG_SHIFT);
-    y_qq   <= y_q;
+    magnitude_q <= MAG_W'(power >>> CMA_MAG_SHIFT);
+  end
+
+  // NEAREST RADIUS
+  // Ring k is taken over ring k+1 when 2m <= rad(k) + rad(k+1), which keeps
+  // the smaller ring on a tie. The radii ascend, so the first such k wins.
+  always_comb begin
+    for (int k = 0; k < RINGS; k++) begin
+      ring_gain[k] = $signed({1'b0, radius_i[k]}) - GAIN_W'(magnitude_q);
+    end
+    for (int k = 0; k < RINGS - 1; k++) begin
+      logic signed [SPAN_W-1:0] span;
+      span = $signed(SPAN_W'(radius_i[k])) + $signed(SPAN_W'(radius_i[k+1])) -
+          (SPAN_W'(magnitude_q) <<< 1);
+      nearer[k] = span >= 0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    gain_q <= ring_gain[RINGS-1];
+    for (int k = RINGS - 2; k >= 0; k--) begin
+      if (nearer[k]) begin
+        gain_q <= ring_gain[k];
+      end
+    end
   end
 
   // PRODUCTS
   always_ff @(posedge clk_i) begin
-    product_re_q <= y_qq.re * gain_q;
-    product_im_q <= y_qq.im * gain_q;
+    product_re_q <= y_q[LATENCY-2].re * gain_q;
+    product_im_q <= y_q[LATENCY-2].im * gain_q;
   end
 
   // ROUND AND SATURATE
@@ -72,12 +108,24 @@ module pf_adapt_cma
     if (!rst_ni) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[2:0], valid_i};
+      valid_q <= {valid_q[LATENCY-2:0], valid_i};
+    end
+  end
+
+  logic radii_ascending;
+
+  always_comb begin
+    radii_ascending = 1'b1;
+    for (int k = 0; k < RINGS - 1; k++) begin
+      radii_ascending &= radius_i[k] <= radius_i[k+1];
     end
   end
 
   `PF_STATIC_ASSERT(ErrWidth, ERR_W == SYM_W, "the error shares the symbol type")
+  `PF_STATIC_ASSERT(RingCount, RINGS >= 2, "at least two radii")
   `PF_ASSERT_KNOWN_IF(InputKnown, y_i, valid_i)
-  `PF_ASSERT_KNOWN_IF(ErrKnown, err_o, valid_q[3])
+  `PF_ASSERT_KNOWN_IF(RadiusKnown, radius_i, valid_q[1])
+  `PF_ASSERT(RadiiAscend, valid_q[1] |-> radii_ascending)
+  `PF_ASSERT_KNOWN_IF(ErrKnown, err_o, valid_q[LATENCY-1])
 
 endmodule
