@@ -36,8 +36,9 @@ Units
    * - ``pf_ffe``, ``pf_ffe_lane``
      - 2x2 butterfly, one lane module per output symbol
      - none
-   * - ``pf_adapt``
-     - CMA and decision-directed errors, gradient accumulation, updates
+   * - ``pf_adapt``, ``pf_adapt_cma``
+     - CMA, radius-directed and decision-directed errors, gradient
+       accumulation, updates
      - accumulators, period count, mode
    * - ``pf_foe``
      - fourth-power frequency estimate, CORDIC, phase ramp
@@ -169,7 +170,7 @@ indexed by context are ``[CONTEXTS-1:0]``.
 - ``y_desc_i``, ``y_i`` at ``AT_FOE`` (the FFE outputs)
 - ``feed_desc_i``, ``feed_i`` at ``AT_PILOT``
 - ``update_o`` (``pf_update_t``) by ``t0 + UPDATE_DEADLINE``
-- ``dd_mode_o[c]``
+- ``dd_mode_o[c]`` the last block of ``c`` was past CMA mode (``LIVE`` bit 3)
 
 ``pf_pilot``: ``desc_i``, ``s_i`` at ``AT_PILOT``; ``desc_o``, ``w_o``
 (``sym_block_t``, stream X in index 0), ``pilot_mask_o`` (``P`` bits),
@@ -199,3 +200,66 @@ indexed by context are ``[CONTEXTS-1:0]``.
 - ``event_i[c]`` (``pf_ctx_event_t``), ``bad_tdest_i``
 - ``slot_i``, ``round_i``, ``group_owner_i``, ``group_held_i``,
   ``group_draining_i``
+
+Adaptation
+----------
+
+``pf_adapt`` sees each block three times: the FFE input at ``AT_FFE``, the
+FFE output at ``AT_FOE`` and the phase search feed at ``AT_PILOT``. We keep
+only what the adapted lanes need (``TAPS`` input samples per lane and input,
+one output symbol per lane and output) and write it into two RAM delay lines
+that share one write pointer. They are read back so that all three parts of a
+block meet in one pipeline. Its cycles count from ``AT_PILOT``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - 0
+     - block index and period end, ``L*L``
+   * - 1
+     - period count and mode, ring radii of the block
+   * - 0 to 4
+     - modulus errors (``pf_adapt_cma``) and decision-directed errors
+       (``pf_rotate`` and one register) side by side
+   * - 5
+     - error of each output chosen by the mode
+   * - 6
+     - products with the input windows
+   * - 7
+     - sum over the adapted lanes
+   * - 8
+     - accumulate into the context's gradient
+   * - 9, 10
+     - step-size shift, rounding and saturation
+   * - 11
+     - orthogonality constraint, update registered at ``t0 + 56``
+
+The period count and the mode flag of each context are flops, read and
+written in cycle 1. The mode is decided there from the count and the block's
+own ``cma_periods`` and ``rde``, and travels with the block as three one-hot
+bits. ``dd_mode_o`` is the flag of the last block of each context.
+
+One ``pf_adapt_cma`` per output and adapted lane forms
+``sat(rnd(y*(R - m), 6), 12)`` against the nearest of three ascending radii
+``R``. The radii are worked out once per block from the snapshot:
+
+- In CMA mode all three are ``cma_radius``, so the choice has no effect.
+- Otherwise they are the format's rings, ``(r*L*L) >>> 8``, with the list
+  padded to three by repeating its last ring.
+
+Ring ``k`` is taken over ring ``k+1`` when ``2m <= rad(k) + rad(k+1)``, which
+keeps the smaller ring on a tie. Because the radii ascend, the first ``k``
+that passes is the nearest ring. The unit forms the gains against all three
+radii and the two comparisons side by side and registers the chosen gain, so
+the next stage holds only the multiply.
+
+The Y error is zero in CMA mode and, for DP-BPSK, in every mode. The same
+condition replaces the Y rows of the update by the constrained copies of the
+X rows in cycle 11. ``mu_cma`` applies in CMA mode and ``mu_dd`` otherwise.
+
+The gradient bank holds one set of ``4*TAPS`` complex 30-bit accumulators
+per context in flops, read and written in cycle 8, because blocks of one
+context can arrive back to back. The restart block and the block after a
+period end start from zero.
