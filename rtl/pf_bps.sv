@@ -40,28 +40,16 @@ module pf_bps
   typedef logic [UNWRAP_W-1:0] unwrap_t;
 
   // DESCRIPTOR LINE
-  pf_desc_t stage_desc[LAT_BPS+1];
+  pf_desc_t [LAT_BPS:0] stage_desc;
 
-  assign stage_desc[0] = desc_i;
-
-  for (genvar s = 1; s <= LAT_BPS; s++) begin : g_line
-    pf_desc_t desc_q;
-    logic valid_q;
-
-    always_ff @(posedge clk_i) begin
-      desc_q <= stage_desc[s-1];
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        valid_q <= 1'b0;
-      end else begin
-        valid_q <= stage_desc[s-1].valid;
-      end
-    end
-
-    assign stage_desc[s] = pf_with_valid(desc_q, valid_q);
-  end
+  pf_desc_line #(
+      .DEPTH(LAT_BPS)
+  ) u_desc_line (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .desc_i (desc_i),
+      .stage_o(stage_desc)
+  );
 
   assign desc_o = stage_desc[LAT_BPS];
 
@@ -72,10 +60,11 @@ module pf_bps
     pf_bps_dist #(
         .SUM_W(SUB_SUM_W)
     ) u_dist (
-        .clk_i  (clk_i),
-        .z_i    (z_i[p]),
-        .level_i(desc_i.cfg.sym_level),
-        .sums_o (sums[p])
+        .clk_i   (clk_i),
+        .z_i     (z_i[p]),
+        .format_i(desc_i.cfg.format),
+        .level_i (desc_i.cfg.sym_level),
+        .sums_o  (sums[p])
     );
   end
 
@@ -200,14 +189,30 @@ module pf_bps
     end
   end
 
+  // A half-turn step is twice a quarter-turn one. The unwrapped phase keeps its 4*PHASES
+  // range, and the dropped top bit is a whole turn.
+  logic index_half;
+  logic [LUT_W-1:0] mu[POLS][SUBS];
+
+  assign index_half = pf_half_turn(stage_desc[INDEX_AT].cfg.format);
+
+  always_comb begin
+    for (int unsigned p = 0; p < POLS; p++) begin
+      for (int unsigned j = 0; j < SUBS; j++) begin
+        mu[p][j] = index_half ? {unwrap_q[p][j][UNWRAP_W-2:0], MU_SHIFT'(0), 1'b0}
+                              : {unwrap_q[p][j], MU_SHIFT'(0)};
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     for (int unsigned p = 0; p < POLS; p++) begin
       for (int unsigned j = 0; j < SUBS; j++) begin
-        mu_q[p][j] <= {unwrap_q[p][j], MU_SHIFT'(0)};
+        mu_q[p][j] <= mu[p][j];
       end
       for (int unsigned s = 0; s < ADAPT_SYMS; s++) begin
         theta_q[p][s] <= phi_line_q[INDEX_AT-1][s]
-            + {unwrap_q[p][s*ADAPT_STRIDE/SUB_LEN], MU_SHIFT'(0), THETA_SHIFT'(0)};
+            + {mu[p][s*ADAPT_STRIDE/SUB_LEN], THETA_SHIFT'(0)};
       end
     end
   end
@@ -266,6 +271,7 @@ module pf_bps
 
       pf_bps_decide u_decide (
           .value_i   (s[p][a*ADAPT_STRIDE]),
+          .format_i  (stage_desc[DECIDE_AT].cfg.format),
           .level_i   (stage_desc[DECIDE_AT].cfg.sym_level),
           .decision_o(decision)
       );
@@ -286,11 +292,8 @@ module pf_bps
   assign feed_o = feed_q;
 
   // FUNCTIONS
-  function automatic pf_desc_t pf_with_valid(input pf_desc_t desc, input logic valid);
-    pf_desc_t result;
-    result = desc;
-    result.valid = valid;
-    return result;
+  function automatic logic pf_half_turn(input pf_format_e format);
+    return (format == FMT_BPSK) || (format == FMT_8QAM);
   endfunction
 
   // A difference of test phases modulo PHASES, read as signed

@@ -3,24 +3,47 @@ module pf_bps_decide
   import pf_pkg::*;
 (
     input cplx_t value_i,
+    input pf_format_e format_i,
     input logic [LEVEL_W-1:0] level_i,
     output cdec_t decision_o
 );
 
   `include "pf_assert.svh"
 
-  // Only the QPSK levels are built. A 4-level format adds its 3L choice here.
-  assign decision_o.re = pf_nearest(value_i.re, level_i);
-  assign decision_o.im = pf_nearest(value_i.im, level_i);
+  localparam int unsigned MAG_W = SYM_W + 1;
 
-  function automatic logic signed [DEC_W-1:0] pf_nearest(input sym_t value,
-                                                         input logic [LEVEL_W-1:0] level);
-    logic signed [DEC_W-1:0] magnitude;
-    magnitude = DEC_W'(level);
-    return (value >= 0) ? magnitude : -magnitude;
+  typedef logic signed [DEC_W-1:0] dec_t;
+
+  // LEVELS PER AXIS
+  logic re_four;
+  logic im_four;
+  logic im_zero;
+
+  assign re_four = (format_i == FMT_8QAM) || (format_i == FMT_16QAM);
+  assign im_four = (format_i == FMT_16QAM);
+  assign im_zero = (format_i == FMT_BPSK);
+
+  // DECISIONS
+  dec_t level;
+  dec_t level3;
+
+  assign level = DEC_W'(level_i);
+  assign level3 = level + (level <<< 1);
+
+  assign decision_o.re = pf_nearest(value_i.re, re_four);
+  assign decision_o.im = im_zero ? '0 : pf_nearest(value_i.im, im_four);
+
+  function automatic dec_t pf_nearest(input sym_t value, input logic four);
+    logic [MAG_W-1:0] magnitude;
+    logic outer;
+    dec_t point;
+    magnitude = (value < 0) ? MAG_W'(-$signed(MAG_W'(value))) : MAG_W'(value);
+    outer = four && (magnitude > {1'b0, level_i, 1'b0});
+    point = outer ? level3 : level;
+    return (value >= 0) ? point : -point;
   endfunction
 
   // CHECKS
-  `PF_STATIC_ASSERT(DecisionWidth, DEC_W >= LEVEL_W + 1, "decision too narrow for the level")
+  `PF_STATIC_ASSERT(DecisionWidth, DEC_W >= LEVEL_W + 3, "decision too narrow for 3L")
 
 endmodule
