@@ -1,4 +1,4 @@
-// Fourth-power frequency estimate and per-context phase ramp.
+// Power-law frequency estimate and per-context phase ramp.
 module pf_foe
   import pf_pkg::*;
 (
@@ -23,6 +23,8 @@ module pf_foe
   localparam int unsigned SYM_LAG = ROTATE_AT - 1;  // write to read, the read adds one cycle
 
   localparam int unsigned PRODUCT_W = 2 * SYM_W + 1;
+  localparam int unsigned FOE_V_WIDE_SHIFT = 8;  // DP-8-QAM and DP-16-QAM
+  localparam int unsigned FOE_SQ_WIDE_SHIFT = 11;  // DP-16-QAM
   localparam int unsigned PART_LANES = SUB_SYMS;
   localparam int unsigned PARTS = P / PART_LANES;
 
@@ -37,28 +39,16 @@ module pf_foe
   } cavg_t;
 
   // DESCRIPTOR LINE
-  pf_desc_t stage_desc[LAT_FOE+1];
+  pf_desc_t [LAT_FOE:0] stage_desc;
 
-  assign stage_desc[0] = desc_i;
-
-  for (genvar s = 1; s <= LAT_FOE; s++) begin : g_line
-    pf_desc_t desc_q;
-    logic valid_q;
-
-    always_ff @(posedge clk_i) begin
-      desc_q <= stage_desc[s-1];
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        valid_q <= 1'b0;
-      end else begin
-        valid_q <= stage_desc[s-1].valid;
-      end
-    end
-
-    assign stage_desc[s] = pf_with_valid(desc_q, valid_q);
-  end
+  pf_desc_line #(
+      .DEPTH(LAT_FOE)
+  ) u_desc_line (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .desc_i (desc_i),
+      .stage_o(stage_desc)
+  );
 
   assign desc_o = stage_desc[LAT_FOE];
 
@@ -79,10 +69,20 @@ module pf_foe
     end
   end
 
-  // FOURTH POWER
+  // POWERS
+  // The half-turn formats sum w, which takes the place of q in the last product stage.
+  logic v_wide;
+  logic w_wide;
+  logic q_wide;
+  logic q_half;
   sym_block_t v_q;
   sym_block_t w_q;
   sym_block_t q_q;
+
+  assign v_wide = pf_wide_v(stage_desc[0].cfg.format);
+  assign w_wide = stage_desc[1].cfg.format == FMT_16QAM;
+  assign q_wide = stage_desc[2].cfg.format == FMT_16QAM;
+  assign q_half = pf_half_turn(stage_desc[2].cfg.format);
 
   for (genvar o = 0; o < POLS; o++) begin : g_pol
     for (genvar k = 0; k < P; k++) begin : g_lane
@@ -95,9 +95,16 @@ module pf_foe
       end
 
       always_ff @(posedge clk_i) begin
-        v_q[o][k] <= pf_product(y_i[o][k], earlier, 1'b1, FOE_V_SHIFT);
-        w_q[o][k] <= pf_product(v_q[o][k], v_q[o][k], 1'b0, FOE_SQ_SHIFT);
-        q_q[o][k] <= pf_product(w_q[o][k], w_q[o][k], 1'b0, FOE_SQ_SHIFT);
+        v_q[o][k] <= pf_product(y_i[o][k], earlier, 1'b1, v_wide, FOE_V_SHIFT, FOE_V_WIDE_SHIFT);
+        w_q[o][k] <= pf_product(
+            v_q[o][k], v_q[o][k], 1'b0, w_wide, FOE_SQ_SHIFT, FOE_SQ_WIDE_SHIFT
+        );
+        if (q_half) begin
+          q_q[o][k] <= w_q[o][k];
+        end else begin
+          q_q[o][k] <=
+              pf_product(w_q[o][k], w_q[o][k], 1'b0, q_wide, FOE_SQ_SHIFT, FOE_SQ_WIDE_SHIFT);
+        end
       end
     end
   end
@@ -190,7 +197,13 @@ module pf_foe
   phase_t freq;
   lane_phase_t ramp_q;
 
-  assign freq = stage_desc[RAMP_AT].cfg.foe_en ? phase_t'($signed(angle) >>> 2) : '0;
+  always_comb begin
+    freq = '0;
+    if (stage_desc[RAMP_AT].cfg.foe_en) begin
+      freq = pf_half_turn(stage_desc[RAMP_AT].cfg.format) ? phase_t'($signed(angle) >>> 1) :
+          phase_t'($signed(angle) >>> 2);
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     for (int unsigned k = 0; k < P; k++) begin
@@ -277,16 +290,18 @@ module pf_foe
   assign phi_o = phi_line_q[ROTATE_LAT-1];
 
   // FUNCTIONS
-  function automatic pf_desc_t pf_with_valid(input pf_desc_t desc, input logic valid);
-    pf_desc_t result;
-    result = desc;
-    result.valid = valid;
-    return result;
+  function automatic logic pf_half_turn(input pf_format_e format);
+    return (format == FMT_BPSK) || (format == FMT_8QAM);
   endfunction
 
-  // a * b, or a * conj(b), rounded by shift bits and saturated to a symbol
+  function automatic logic pf_wide_v(input pf_format_e format);
+    return (format == FMT_8QAM) || (format == FMT_16QAM);
+  endfunction
+
+  // a * b, or a * conj(b), rounded by one of two shifts and saturated to a symbol
   function automatic cplx_t pf_product(input cplx_t a, input cplx_t b, input logic conjugate,
-                                       input int unsigned shift);
+                                       input logic wide, input int unsigned narrow_shift,
+                                       input int unsigned wide_shift);
     logic signed [PRODUCT_W-1:0] re;
     logic signed [PRODUCT_W-1:0] im;
     cplx_t result;
@@ -297,15 +312,20 @@ module pf_foe
       re = PRODUCT_W'(a.re * b.re) - PRODUCT_W'(a.im * b.im);
       im = PRODUCT_W'(a.im * b.re) + PRODUCT_W'(a.re * b.im);
     end
-    result.re = pf_round_sat(re, shift);
-    result.im = pf_round_sat(im, shift);
+    result.re = pf_round_sat(re, wide, narrow_shift, wide_shift);
+    result.im = pf_round_sat(im, wide, narrow_shift, wide_shift);
     return result;
   endfunction
 
-  function automatic sym_t pf_round_sat(input logic signed [PRODUCT_W-1:0] value,
-                                        input int unsigned shift);
+  function automatic sym_t pf_round_sat(input logic signed [PRODUCT_W-1:0] value, input logic wide,
+                                        input int unsigned narrow_shift,
+                                        input int unsigned wide_shift);
+    logic signed [PRODUCT_W:0] half;
+    logic signed [PRODUCT_W:0] sum;
     logic signed [PRODUCT_W:0] rounded;
-    rounded = ((PRODUCT_W + 1)'(value) + ((PRODUCT_W + 1)'(1) <<< (shift - 1))) >>> shift;
+    half = (PRODUCT_W + 1)'(1) <<< ((wide ? wide_shift : narrow_shift) - 1);
+    sum = (PRODUCT_W + 1)'(value) + half;
+    rounded = wide ? sum >>> wide_shift : sum >>> narrow_shift;
     if (rounded > (PRODUCT_W + 1)'(2 ** (SYM_W - 1) - 1)) begin
       return {1'b0, {(SYM_W - 1) {1'b1}}};
     end else if (rounded < -(PRODUCT_W + 1)'(2 ** (SYM_W - 1))) begin
