@@ -40,7 +40,7 @@ Units
      - CMA and decision-directed errors, gradient accumulation, updates
      - accumulators, period count, mode
    * - ``pf_foe``
-     - fourth-power frequency estimate, CORDIC, phase ramp
+     - second- or fourth-power frequency estimate, CORDIC, phase ramp
      - average, phase accumulator, last symbol
    * - ``pf_bps``
      - blind phase search and unwrap per polarization
@@ -104,6 +104,92 @@ its budget exactly, padding with registers where it is faster.
 Block ``n + D`` of a context is issued at least ``32*R = 64`` cycles after
 block ``n``, even when the context owns every slot. An update written by cycle
 ``t0 + 60`` is therefore in the pending store before its target is issued.
+
+Frequency estimator
+-------------------
+
+``pf_foe`` forms the per-lane products ``v``, ``w`` and ``q`` in three
+stages, sums them over both polarizations and closes the per-context average
+in a single stage. A vectoring CORDIC of two iterations per stage gives the
+angle, and the phase ramp and the per-context phase accumulator follow. The
+derotation reads the FFE outputs from a RAM delay line, so the estimate of a
+block is applied to that same block.
+
+Every format-dependent choice is made from the descriptor of the stage that
+uses it (``desc.cfg.format``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - DP-BPSK
+     - DP-QPSK
+     - DP-8-QAM
+     - DP-16-QAM
+   * - ``v`` rounding shift
+     - 6
+     - 6
+     - 8
+     - 8
+   * - ``w`` and ``q`` rounding shift
+     - 9
+     - 9
+     - 9
+     - 11
+   * - summed value
+     - ``w``
+     - ``q``
+     - ``w``
+     - ``q``
+   * - frequency from the angle
+     - ``a >>> 1``
+     - ``a >>> 2``
+     - ``a >>> 1``
+     - ``a >>> 2``
+
+For the half-turn formats the ``q`` register takes ``w`` unchanged, so the
+summing stages are shared by all formats.
+
+Phase search
+------------
+
+``pf_bps_dist`` rotates every symbol by the ``PHASES`` quarter-turn test
+phases with constant phasors. The half-turn test phases are twice as far
+apart. We do not build them separately, because each one is either a
+quarter-turn test phase or an even one turned by a further quarter turn,
+which only exchanges the unrounded real and imaginary sums and negates one.
+Half-turn test phase ``b`` uses these sources:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``b``
+     - Source test phase
+     - Real part
+     - Imaginary part
+   * - below ``PHASES/4``
+     - ``2b + PHASES/2``
+     - ``-im``
+     - ``re``
+   * - ``PHASES/4`` to ``3*PHASES/4 - 1``
+     - ``2b - PHASES/2``
+     - ``re``
+     - ``im``
+   * - ``3*PHASES/4`` and above
+     - ``2b - 3*PHASES/2``
+     - ``im``
+     - ``-re``
+
+The negation is folded into the rounding add as ``~x + 2^9 + 1``, because
+rounding half up does not commute with negation. The decisions
+(``pf_bps_decide``) take ``3L`` only on the four-level axes, the in-phase
+axis of DP-8-QAM and both axes of DP-16-QAM, and the imaginary decision of
+DP-BPSK is zero.
+
+The unwrap keeps ``u - PHASES/2`` modulo ``4*PHASES`` for every format. The
+phase index is that value shifted up by ``log2(256/PHASES)`` for the
+quarter-turn formats and by one bit more for the half-turn formats, and the
+bit that falls off is a whole turn.
 
 Unit ports
 ----------
