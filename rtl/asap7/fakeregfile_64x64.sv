@@ -15,24 +15,12 @@ module fakeregfile_64x64 (
     input  logic [63:0] wmask_in
 );
 
-  // Hazard rule: a read in the same cycle as a write to the same address returns the OLD data.
-  // The contents have no reset.
-  logic [63:0] mem[64];
-
-  // WRITE
-  always_ff @(posedge wclk) begin
-    if (wen_in) begin
-      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-    end
-  end
-
-  // READ
-  // Read data holds while ren_in is low.
-  always_ff @(posedge rclk) begin
-    if (ren_in) begin
-      rdata_out <= mem[raddr_in];
-    end
-  end
+  pf_asap7_regfile #(
+      .WORDS(64),
+      .WIDTH(64)
+  ) u_body (
+      .*
+  );
 
 endmodule
 
