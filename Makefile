@@ -6,7 +6,8 @@ TOP       ?= pf_engine
 BUILDS    ?= default min max
 BUILD_DIR ?= build
 SEED      ?= 1
-COVERAGE  ?= 0
+COVERAGE  ?= 1
+JOBS      ?= $(shell nproc)
 
 VERILATOR ?= verilator
 SLANG     ?= slang
@@ -15,7 +16,10 @@ PYTHON    ?= python3
 # Pass line that every test must print; a test that exits 0 without it fails.
 PF_PASS_REGEX    ?= ^PASS
 PF_TEST_TIMEOUT  ?= 900
-PF_VERILATOR_JOBS ?= 2
+
+# A sub-make without -j of its own gets JOBS slots, one inside a parallel make
+# shares its slots.
+PF_SUBMAKE_JOBS = $(if $(filter --jobserver%,$(MAKEFLAGS)),,-j$(JOBS))
 
 PF_LINT_VLT  := rtl/pf_lint.vlt
 PF_MACROS_F  := rtl/pf_asap7_macros.f
@@ -71,13 +75,27 @@ lint-macros:
 # (+verilator+seed and +seed=N), random initial state and assertions on.
 # It passes if it exits 0 within PF_TEST_TIMEOUT seconds and prints a line
 # that matches PF_PASS_REGEX. Logs are in build/NAME/run.log.
-PF_VERILATOR_FLAGS := --binary --timing --assert -Wno-lint -Wno-style -O3 \
-  --x-assign unique --x-initial unique --MMD -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1" \
-  --build-jobs $(PF_VERILATOR_JOBS)
+PF_VERILATOR_FLAGS := --main --exe --timing --assert -Wno-lint -Wno-style -O3 \
+  --x-assign unique --x-initial unique --MMD
 PF_RUN_FLAGS = +verilator+seed+$(SEED) +verilator+rand+reset+2 +seed=$(SEED)
 ifeq ($(COVERAGE),1)
-PF_VERILATOR_FLAGS += --coverage-line
+PF_VERILATOR_FLAGS += --coverage-line --coverage-user dv/pf_coverage.vlt
 endif
+
+# C++ BUILD
+# Verilator only writes the model. Its makefile runs as a sub-make of this
+# one, so the compiles of every model share the job slots of one -j. The
+# compiler cache serves the files that a rebuild or a mutant leaves unchanged.
+# The model's own files compile without optimization. The testbench's test
+# program becomes one C++ coroutine of about 9 MB, which takes six minutes at
+# -O2 and about one at -O0, while the tests run for seconds.
+PF_OPT_FAST   ?= -O0
+PF_OPT_SLOW   ?= -O0
+PF_OPT_GLOBAL ?= -O2
+PF_CCACHE     ?= $(shell command -v ccache)
+PF_CXX_MAKE_FLAGS = OPT_FAST=$(PF_OPT_FAST) OPT_SLOW=$(PF_OPT_SLOW) OPT_GLOBAL=$(PF_OPT_GLOBAL) \
+  $(if $(PF_CCACHE),OBJCACHE=$(PF_CCACHE))
+export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 
 # Tests that name the same BUILD share one compiled model, so a testbench that
 # picks its test by plusarg is compiled once per build list.
@@ -90,11 +108,14 @@ PF_BUILD_VFLAGS_$(1) = $$(PF_VERILATOR_FLAGS) $(5) --top-module $(2) \
 
 $(BUILD_DIR)/$(1)/flags: FORCE
 	@mkdir -p $$(@D)
-	@echo '$$(PF_BUILD_VFLAGS_$(1))' | cmp -s - $$@ || echo '$$(PF_BUILD_VFLAGS_$(1))' > $$@
+	@echo '$$(PF_BUILD_VFLAGS_$(1)) $$(PF_OPT_FAST) $$(PF_OPT_SLOW) $$(PF_OPT_GLOBAL)' | cmp -s - $$@ \
+	  || echo '$$(PF_BUILD_VFLAGS_$(1)) $$(PF_OPT_FAST) $$(PF_OPT_SLOW) $$(PF_OPT_GLOBAL)' > $$@
 
 $(BUILD_DIR)/$(1)/obj/V$(2)__verFiles.dat: $(BUILD_DIR)/$(1)/flags $(3) $(4)
 	@echo "[build] $(1)"
-	@$(VERILATOR) $$(PF_BUILD_VFLAGS_$(1)) > $(BUILD_DIR)/$(1)/build.log 2>&1 \
+	@rm -rf $(BUILD_DIR)/$(1)/obj
+	+@{ $(VERILATOR) $$(PF_BUILD_VFLAGS_$(1)) && $(MAKE) --no-print-directory $$(PF_SUBMAKE_JOBS) \
+	    -C $(BUILD_DIR)/$(1)/obj -f V$(2).mk $$(PF_CXX_MAKE_FLAGS); } > $(BUILD_DIR)/$(1)/build.log 2>&1 \
 	  || { rm -f $$@; tail -n 40 $(BUILD_DIR)/$(1)/build.log; echo "[build] $(1) FAILED"; exit 1; }
 	@deps="$$$$(sed -e 's/^[^:]*://' $(BUILD_DIR)/$(1)/obj/V$(2)__ver.d | tr '\\\n' '  ')"; \
 	  { echo "$$@: $$$$deps"; echo "$$$$deps:"; } > $(BUILD_DIR)/$(1)/deps.mk
@@ -117,7 +138,7 @@ PF_TEST_VFLAGS_$(1) = $$(PF_BUILD_VFLAGS_$(or $(8),$(1)))
 
 $(1): $(BUILD_DIR)/$(or $(8),$(1))/obj/V$(2)__verFiles.dat $(7)
 	@mkdir -p $(BUILD_DIR)/$(1)
-	@rm -f $(BUILD_DIR)/$(1)/result
+	@rm -f $(BUILD_DIR)/$(1)/result $(BUILD_DIR)/$(1)/coverage.dat
 	@echo "[run] $(1) seed $(SEED)"
 	@status=0; timeout $(PF_TEST_TIMEOUT) $(BUILD_DIR)/$(or $(8),$(1))/obj/V$(2) $$(PF_RUN_FLAGS) \
 	  +verilator+coverage+file+$(BUILD_DIR)/$(1)/coverage.dat $(5) \
@@ -147,7 +168,7 @@ PF_RESULT      = $(BUILD_DIR)/$(if $(filter sim:%,$(1)),$(patsubst sim:%,%,$(1))
 
 test:
 	@rm -f $(foreach t,$(PF_ALL_TESTS),$(call PF_RESULT,$(t)))
-	$(if $(strip $(PF_TEST_GOALS)),@$(MAKE) --no-print-directory -k $(PF_TEST_GOALS) || true)
+	$(if $(strip $(PF_TEST_GOALS)),+@$(MAKE) --no-print-directory -k $(PF_SUBMAKE_JOBS) $(PF_TEST_GOALS) || true)
 	@passed=0; failed=0; failures=; known=; \
 	for t in $(PF_REQUIRED); do \
 	  case "$$t" in sim:*) r=$(BUILD_DIR)/$${t#sim:}/sim/result ;; *) r=$(BUILD_DIR)/$$t/result ;; esac; \
@@ -165,11 +186,26 @@ test:
 	  echo "$$passed passed, $$failed failed"; } | tee $(BUILD_DIR)/test-summary.txt; \
 	[ $$failed -eq 0 ]
 
+# COVERAGE
+# Every model is built with line, branch and user coverage unless COVERAGE=0,
+# so "make test" leaves the data and coverage-report only reads it. The
+# figures count the RTL alone, over every Verilator test in TESTS, and go to
+# build/coverage/summary.txt. The report fails if it cannot be made, and
+# fails on the figures only with PF_COVERAGE_STRICT=1.
+PF_COVERAGE_TARGET ?= 90
+PF_COVERAGE_STRICT ?= 0
+.PHONY: coverage-report
+
 coverage:
-	@$(MAKE) --no-print-directory test COVERAGE=1
-	@mkdir -p $(BUILD_DIR)/coverage
-	verilator_coverage --write-info $(BUILD_DIR)/coverage/coverage.info $(BUILD_DIR)/*/coverage.dat
-	verilator_coverage --annotate $(BUILD_DIR)/coverage/annotated $(BUILD_DIR)/*/coverage.dat
+	+@status=0; $(MAKE) --no-print-directory test || status=1; \
+	$(MAKE) --no-print-directory coverage-report || status=1; exit $$status
+
+coverage-report:
+	@test "$(COVERAGE)" = 1 || { echo "ERROR: coverage needs COVERAGE=1"; exit 1; }
+	@$(PYTHON) scripts/coverage.py --build $(BUILD_DIR) --out $(BUILD_DIR)/coverage \
+	  --target $(PF_COVERAGE_TARGET) $(filter $(PF_TESTS_DEFINED),$(TESTS))
+	@[ "$(PF_COVERAGE_STRICT)" != 1 ] || ! grep -q 'not met' $(BUILD_DIR)/coverage/summary.txt \
+	  || { echo "ERROR: coverage is below $(PF_COVERAGE_TARGET)%"; exit 1; }
 
 # ELABORATION
 # elab-<build>, synthesis lint of each shipped build, and the simulator and

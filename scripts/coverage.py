@@ -1,0 +1,107 @@
+#!/usr/bin/env python3
+
+import argparse
+import fnmatch
+import re
+import sys
+from pathlib import Path
+
+# EXCLUSIONS
+# Each entry is a file pattern and the reason its lines are not counted.
+EXCLUDED = {}
+
+
+def points(path):
+    for line in path.read_text(errors="replace").splitlines():
+        match = re.match(r"C '(.*)' (\d+)$", line)
+        if match:
+            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
+            yield fields, int(match.group(2))
+
+
+def line_numbers(fields):
+    for span in fields.get("S", fields.get("l", "")).split(","):
+        first, _, last = span.partition("-")
+        if first.isdigit():
+            yield from range(int(first), int(last or first) + 1)
+
+
+def percent(hit, total):
+    return f"{100.0 * hit / total:.1f}%" if total else "n/a"
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Line, branch and cover point figures of the RTL.")
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--out", default="build/coverage")
+    parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--prefix", default="rtl/")
+    parser.add_argument("tests", nargs="+")
+    args = parser.parse_args()
+
+    # DATA OF EVERY TEST
+    missing = []
+    lines, branches, covers = {}, {}, {}
+    for test in args.tests:
+        data = Path(args.build) / test / "coverage.dat"
+        if not data.is_file():
+            missing.append(test)
+            continue
+        for fields, count in points(data):
+            name = fields.get("f", "")
+            kind = fields.get("t")
+            if kind == "user":
+                key = (name, int(fields.get("l", 0)), fields.get("o", ""))
+                covers[key] = covers.get(key, False) or count > 0
+                continue
+            if not name.startswith(args.prefix) or any(fnmatch.fnmatch(name, p) for p in EXCLUDED):
+                continue
+            if kind == "line":
+                for number in line_numbers(fields):
+                    lines[(name, number)] = lines.get((name, number), False) or count > 0
+            elif kind == "branch":
+                key = (name, fields.get("l"), fields.get("n"), fields.get("o"))
+                branches[key] = branches.get(key, False) or count > 0
+    if missing:
+        print(f"ERROR: no coverage data for {' '.join(missing)} (build with COVERAGE=1 and run make test)")
+        return 1
+    if not lines or not branches:
+        print(f"ERROR: the coverage data holds no line or branch point under {args.prefix}")
+        return 1
+
+    # FIGURES
+    line_hit, branch_hit = sum(lines.values()), sum(branches.values())
+    cover_hit = sum(covers.values())
+    met = (100.0 * line_hit / len(lines) >= args.target and 100.0 * branch_hit / len(branches) >= args.target)
+    summary = [
+        f"lines: {line_hit} of {len(lines)} ({percent(line_hit, len(lines))})",
+        f"branches: {branch_hit} of {len(branches)} ({percent(branch_hit, len(branches))})",
+        f"cover points: {cover_hit} of {len(covers)} ({percent(cover_hit, len(covers))})",
+        f"target: {args.target:g}% of lines and branches, {'met' if met else 'not met'}",
+        f"tests: {len(args.tests)}",
+    ]
+
+    # PER FILE
+    files = sorted({name for name, _ in lines} | {key[0] for key in branches})
+    table = [f"{'file':32} {'lines':>16} {'branches':>16}"]
+    for name in files:
+        file_lines = [hit for (other, _), hit in lines.items() if other == name]
+        file_branches = [hit for key, hit in branches.items() if key[0] == name]
+        table.append(f"{name:32} {sum(file_lines):>6}/{len(file_lines):<5} {percent(sum(file_lines), len(file_lines)):>4}"
+                     f" {sum(file_branches):>6}/{len(file_branches):<5} {percent(sum(file_branches), len(file_branches)):>4}")
+    unhit = [f"{name}:{number} {label}" for (name, number, label), hit in sorted(covers.items()) if not hit]
+    holes = [f"{name}:{line} {label}" for (name, line, _, label), hit in
+             sorted(branches.items(), key=lambda item: (item[0][0], int(item[0][1] or 0))) if not hit]
+
+    out = Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    (out / "summary.txt").write_text("\n".join(summary) + "\n")
+    (out / "files.txt").write_text("\n".join(table) + "\n")
+    (out / "holes.txt").write_text("\n".join(["cover points never hit:"] + unhit + ["", "branches never taken:"] + holes) + "\n")
+    excluded = [f"excluded: {pattern} ({reason})" for pattern, reason in EXCLUDED.items()]
+    print("\n".join(summary + excluded + [f"details: {out}/files.txt, {out}/holes.txt"]))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
