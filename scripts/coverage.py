@@ -83,12 +83,14 @@ def main():
 
     # PER FILE
     files = sorted({name for name, _ in lines} | {key[0] for key in branches})
-    table = [f"{'file':32} {'lines':>16} {'branches':>16}"]
+    table = [f"{'file':32} {'lines':>22} {'branches':>22}"]
     for name in files:
         file_lines = [hit for (other, _), hit in lines.items() if other == name]
         file_branches = [hit for key, hit in branches.items() if key[0] == name]
-        table.append(f"{name:32} {sum(file_lines):>6}/{len(file_lines):<5} {percent(sum(file_lines), len(file_lines)):>4}"
-                     f" {sum(file_branches):>6}/{len(file_branches):<5} {percent(sum(file_branches), len(file_branches)):>4}")
+        cells = []
+        for hits in (file_lines, file_branches):
+            cells.append(f"{sum(hits):>6} of {len(hits):<5} {percent(sum(hits), len(hits)):>6}")
+        table.append(f"{name:32} {cells[0]} {cells[1]}")
     unhit = [f"{name}:{number} {label}" for (name, number, label), hit in sorted(covers.items()) if not hit]
     holes = [f"{name}:{line} {label}" for (name, line, _, label), hit in
              sorted(branches.items(), key=lambda item: (item[0][0], int(item[0][1] or 0))) if not hit]
