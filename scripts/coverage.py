@@ -40,12 +40,15 @@ def main():
     args = parser.parse_args()
 
     # DATA OF EVERY TEST
-    missing = []
+    # A failed test may stop before it writes its data, and is left out.
+    missing, failed = [], []
     lines, branches, covers = {}, {}, {}
     for test in args.tests:
         data = Path(args.build) / test / "coverage.dat"
+        result = Path(args.build) / test / "result"
         if not data.is_file():
-            missing.append(test)
+            passed = result.is_file() and result.read_text().strip() == "PASS"
+            (missing if passed or not result.is_file() else failed).append(test)
             continue
         for fields, count in points(data):
             name = fields.get("f", "")
@@ -78,7 +81,7 @@ def main():
         f"branches: {branch_hit} of {len(branches)} ({percent(branch_hit, len(branches))})",
         f"cover points: {cover_hit} of {len(covers)} ({percent(cover_hit, len(covers))})",
         f"target: {args.target:g}% of lines and branches, {'met' if met else 'not met'}",
-        f"tests: {len(args.tests)}",
+        f"tests: {len(args.tests) - len(failed)} of {len(args.tests)}" + (f", without {' '.join(failed)}" if failed else ""),
     ]
 
     # PER FILE
