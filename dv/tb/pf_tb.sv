@@ -208,6 +208,7 @@ module pf_tb;
   int ch_left[CONTEXTS];
   int ch_source[CONTEXTS];  // 0 random symbols, 1 vector file, 2 full-scale noise
   int ch_pilot[CONTEXTS];
+  int ch_format[CONTEXTS];
   longint ch_pilot_offset[CONTEXTS];  // symbol of the first pilot
   bit ch_pairs[CONTEXTS];  // beats go out in back-to-back pairs
   int ch_due[CONTEXTS];  // beats earned and not yet sent
@@ -229,6 +230,7 @@ module pf_tb;
     ch_left[ctx] = blocks;
     ch_source[ctx] = source;
     ch_pilot[ctx] = active_cfg[ctx].pilot_period;
+    ch_format[ctx] = active_cfg[ctx].format;
     ch_pilot_offset[ctx] = 0;
     ch_pairs[ctx] = 1'b0;
     ch_due[ctx] = 0;
@@ -242,11 +244,44 @@ module pf_tb;
     return 8'(symbol_value + noise);
   endfunction
 
+  // Symbol of the context's format from one random draw, with its bits, b0 first, as the value
+  function automatic int random_symbol(int format, int unsigned bits, int amplitude, output int re,
+                                       output int im);
+    bit b0 = bits[3];
+    bit b1 = bits[7];
+    bit b2 = bits[11];
+    bit b3 = bits[15];
+    case (format)
+      FORMAT_BPSK: begin
+        re = b0 ? -amplitude : amplitude;
+        im = 0;
+        return int'(b0);
+      end
+      FORMAT_QPSK: begin
+        re = b0 ? -amplitude : amplitude;
+        im = b1 ? -amplitude : amplitude;
+        return 2 * int'(b0) + int'(b1);
+      end
+      FORMAT_8QAM: begin
+        re = (b0 ? -amplitude : amplitude) * (b1 ? 3 : 1);
+        im = b2 ? -amplitude : amplitude;
+        return 4 * int'(b0) + 2 * int'(b1) + int'(b2);
+      end
+      default: begin
+        re = (b0 ? -amplitude : amplitude) * (b1 ? 3 : 1);
+        im = (b2 ? -amplitude : amplitude) * (b3 ? 3 : 1);
+        return 8 * int'(b0) + 4 * int'(b1) + 2 * int'(b2) + int'(b3);
+      end
+    endcase
+  endfunction
+
   function automatic logic [IN_W-1:0] make_block(int ctx);
     logic [IN_W-1:0] block = '0;
-    int amplitude = 32;
+    int amplitude = 32;  // the level L of 128 at the FFE output, whose gain is 4
+    int format = ch_format[ctx];
     int sym_re[2];
     int sym_im[2];
+    int value[2];
     if (ch_source[ctx] == SOURCE_FILE) begin
       if (ch_line[ctx] < file_blocks.size()) block = file_blocks[ch_line[ctx]];
       ch_line[ctx]++;
@@ -256,13 +291,13 @@ module pf_tb;
       int pos = (ch_pilot[ctx] != 0 && ch_symbol[ctx] >= ch_pilot_offset[ctx]) ?
           int'((ch_symbol[ctx] - ch_pilot_offset[ctx]) % ch_pilot[ctx]) : -1;
       for (int p = 0; p < 2; p++) begin
+        value[p] = 0;
         if (pos == 0 || pos == 1) begin
-          sym_re[p] = (p == 1 && pos == 1) ? -amplitude : amplitude;
-          sym_im[p] = sym_re[p];
+          int sign = (p == 1 && pos == 1) ? -1 : 1;
+          sym_re[p] = sign * corner_re(format) * amplitude;
+          sym_im[p] = sign * corner_im(format) * amplitude;
         end else begin
-          int unsigned bits = xorshift(ch_rng[ctx]);
-          sym_re[p] = bits[3] ? -amplitude : amplitude;
-          sym_im[p] = bits[7] ? -amplitude : amplitude;
+          value[p] = random_symbol(format, xorshift(ch_rng[ctx]), amplitude, sym_re[p], sym_im[p]);
         end
         for (int half = 0; half < 2; half++) begin
           int s = 2 * k + half;
@@ -285,8 +320,8 @@ module pf_tb;
       end
       if (ctx == 0 && ch_truth) begin
         bits_pilot.push_back(pos == 0 || pos == 1);
-        bits_x.push_back(int'(sym_re[0] < 0) * 2 + int'(sym_im[0] < 0));
-        bits_y.push_back(int'(sym_re[1] < 0) * 2 + int'(sym_im[1] < 0));
+        bits_x.push_back(value[0]);
+        bits_y.push_back(value[1]);
       end
       ch_symbol[ctx]++;
     end
@@ -436,6 +471,7 @@ module pf_tb;
   longint lock_symbol = -1;
   longint relock_symbol = -1;  // latest lock of context 0
   int locked_beats = 0;
+  longint bits_checked = 0;
   int file_seq0 = 0;
   int misaligned = 0;
 
@@ -556,7 +592,7 @@ module pf_tb;
     if (lock && sb_lock_symbols[ctx] < 0)
       sb_lock_symbols[ctx] = longint'(seq_ahead(sb_restart_seq[ctx], seq) + 1) * P;
 
-    if (analyze && ctx == 0) analyze_beat(seq, count, data, lock);
+    if (analyze && ctx == 0) analyze_beat(seq, count, data, lock, int'(epoch_cfg[ctx][epoch][0] & 3));
     sb_lock[ctx] = lock;
     sb_checked++;
     sb_per_ctx[ctx]++;
@@ -574,8 +610,9 @@ module pf_tb;
   // CHANNEL ANALYSIS
   // Lanes map to transmitted symbols by the FFE lag. Once locked, the non-pilot lanes carry the
   // symbols the generator did not mark as pilots.
-  function automatic void analyze_beat(int seq, int count, logic [OUT_W-1:0] data, bit lock);
+  function automatic void analyze_beat(int seq, int count, logic [OUT_W-1:0] data, bit lock, int format);
     int block = seq_ahead(file_seq0, seq);
+    int width = format_bits(format);
     int field = 0;
     int lanes = 0;
     if (lock && lock_symbol < 0) lock_symbol = longint'(block + 1) * P;
@@ -586,7 +623,7 @@ module pf_tb;
       int m = block * int'(P) + k - int'(LAG);
       if (m < 0 || m >= bits_pilot.size() || !bits_pilot[m]) lanes++;
     end
-    if (count != 4 * lanes) begin
+    if (count != 2 * width * lanes) begin
       misaligned++;
       return;
     end
@@ -597,11 +634,13 @@ module pf_tb;
       for (int p = 0; p < 2; p++) begin
         int value = (p == 0) ? (m >= 0 && m < bits_x.size() ? bits_x[m] : 0) :
             (m >= 0 && m < bits_y.size() ? bits_y[m] : 0);
-        bit b0 = data[5*field+4];
-        bit b1 = data[5*(field+1)+4];
-        field += 2;
-        if (m < 0 || m >= bits_x.size()) continue;
-        errors += int'(b0 != value[1]) + int'(b1 != value[0]);
+        for (int i = 0; i < width; i++) begin
+          bit sent = value[width-1-i];
+          bit seen = data[5*(field+i)+4];
+          if (m >= 0 && m < bits_x.size()) errors += int'(sent != seen);
+        end
+        field += width;
+        if (m >= 0 && m < bits_x.size()) bits_checked += width;
       end
       if (errors > 0) sym_errors[m] = errors;
     end

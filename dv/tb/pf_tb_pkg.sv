@@ -69,6 +69,7 @@ package pf_tb_pkg;
     int mu_cma;
     int mu_dd;
     int adapt_en;
+    int rde;
     int cma_periods;
     int cma_radius;
     int sym_level;
@@ -87,6 +88,7 @@ package pf_tb_pkg;
     c.mu_cma = 4;
     c.mu_dd = 3;
     c.adapt_en = 1;
+    c.rde = 0;
     c.cma_periods = 64;
     c.cma_radius = 128;
     c.sym_level = 128;
@@ -100,10 +102,62 @@ package pf_tb_pkg;
       0: return 32'(c.format & 3) | 32'(c.groups & 15) << 4 | 32'(c.pilot_period & 511) << 8 |
                 32'(c.llr_width4 & 1) << 20 | 32'(c.llr_scale & 255) << 24;
       1: return 32'(c.upd_log2 & 7) | 32'(c.mu_cma & 31) << 4 | 32'(c.mu_dd & 31) << 10 |
-                32'(c.adapt_en & 1) << 15 | 32'(c.cma_periods & 4095) << 16;
+                32'(c.adapt_en & 1) << 15 | 32'(c.cma_periods & 4095) << 16 | 32'(c.rde & 1) << 28;
       2: return 32'(c.cma_radius & 16'hFFFF) | 32'(c.sym_level & 11'h7FF) << 16;
       default: return 32'(c.foe_alpha & 15) | 32'(c.foe_en & 1) << 4;
     endcase
+  endfunction
+
+  // FORMATS
+  localparam int FORMAT_BPSK = 0;
+  localparam int FORMAT_QPSK = 1;
+  localparam int FORMAT_8QAM = 2;
+  localparam int FORMAT_16QAM = 3;
+
+  function automatic string format_name(int format);
+    case (format)
+      FORMAT_BPSK: return "bpsk";
+      FORMAT_QPSK: return "qpsk";
+      FORMAT_8QAM: return "8qam";
+      default: return "16qam";
+    endcase
+  endfunction
+
+  function automatic int format_bits(int format);
+    return format + 1;
+  endfunction
+
+  // Radius in the units of the CMA modulus at sym_level 128
+  function automatic int format_radius(int format);
+    case (format)
+      FORMAT_BPSK: return 64;
+      FORMAT_QPSK: return 128;
+      FORMAT_8QAM: return 555;
+      default: return 845;
+    endcase
+  endfunction
+
+  // Corner point in units of L, real part then imaginary part
+  function automatic int corner_re(int format);
+    return (format == FORMAT_8QAM || format == FORMAT_16QAM) ? 3 : 1;
+  endfunction
+
+  function automatic int corner_im(int format);
+    return format == FORMAT_BPSK ? 0 : (format == FORMAT_16QAM ? 3 : 1);
+  endfunction
+
+  // Recommended scale with loop gains that hold at the source levels of the testbench
+  function automatic cfg_t cfg_format(int format, int groups, int pilot_period);
+    cfg_t c = cfg_default();
+    c.format = format;
+    c.groups = groups;
+    c.pilot_period = pilot_period;
+    c.sym_level = 128;
+    c.cma_radius = format_radius(format);
+    c.cma_periods = 8;
+    c.mu_cma = (format == FORMAT_16QAM) ? 8 : (format == FORMAT_8QAM ? 7 : 4);
+    c.mu_dd = (format == FORMAT_16QAM) ? 6 : (format == FORMAT_8QAM ? 5 : 3);
+    return c;
   endfunction
 
   // A change of format, groups, pilot period or update period starts a new generation
