@@ -24,7 +24,7 @@ PF_TB_CHANNEL := python3 dv/py/pf_channel.py
 
 # NAME, TEST, BUILD_LIST[, PLUSARGS[, PREREQUISITES]]: one compiled testbench per build list
 define pf_tb_test
-$(eval $(call pf_verilator_test,$(1),pf_tb,$(3) $(PF_TB_LIST),$(PF_TB_MODEL),+test=$(2) $(4),,$(5),tb_$(basename $(notdir $(3)))))
+$(eval $(call pf_verilator_test,$(1),pf_tb,$(3) $(PF_TB_LIST),$(PF_TB_MODEL),+test=$(2) +name=$(1) $(4),,$(5),tb_$(basename $(notdir $(3)))))
 endef
 
 # NAME, CHANNEL_OPTIONS: writes build/NAME/channel.blocks.hex and .bits.hex
@@ -76,6 +76,46 @@ TESTS += share_4 share_4_min share_4_max share_16 share_32 pilots_off pilot_40 p
   apb_unmapped pilot_90 pilot_100 pol_swap pilot_straddle status_sticky cma_saturation relock_new_offset reacquire_budget drain_disabled share_4_28 \
   share_change_isolation first_cycle_after_reset pf_model_selftest
 SIM_TESTS += share_4 share_32
+
+# FORMATS
+# Source levels put L at 32 ADC units, so sym_level 128 applies in every format (RMS per real
+# component of L/sqrt(2), L, L*sqrt(3) and L*sqrt(5)).
+PF_TB_AMPLITUDE_bpsk  := 22.6
+PF_TB_AMPLITUDE_qpsk  := 32
+PF_TB_AMPLITUDE_8qam  := 55.4
+PF_TB_AMPLITUDE_16qam := 71.6
+PF_TB_FORMATS := bpsk qpsk 8qam 16qam
+
+# The second step of every slip file lands on a pilot (6000 is a multiple of 40).
+$(foreach f,$(PF_TB_FORMATS),$(eval $(call pf_tb_vectors,slips_formats/$(f),--syms-per-block 8 --blocks 1200 \
+  --format $(f) --amplitude $(PF_TB_AMPLITUDE_$(f)) --pilot-period 40 --slips 3001 6000)))
+$(eval $(call pf_tb_vectors,saturation_16qam,--syms-per-block 8 --blocks 800 --format 16qam --pilot-period 40 --saturate))
+$(eval $(call pf_tb_vectors,bpsk_elliptical,--syms-per-block 8 --blocks 1500 --format bpsk --bpsk-elliptical \
+  --amplitude $(PF_TB_AMPLITUDE_bpsk) --pilot-period 40))
+$(eval $(call pf_tb_vectors,vector_run_example,--syms-per-block 8 --blocks 2000 --format 16qam \
+  --amplitude $(PF_TB_AMPLITUDE_16qam) --pilot-period 64 --snr-db 24 --freq-offset-hz 20e6 --linewidth-hz 100e3 --dgd-ps 10))
+
+$(foreach t,formats_shares format_reconfig multi_context_isolation_formats,\
+  $(eval $(call pf_tb_test,$(t),$(t),rtl/pf_build_default.f)))
+$(foreach t,update_delay_corner commit_share_format_stalled format_registers,\
+  $(eval $(call pf_tb_test,$(t),$(t),rtl/pf_build_min.f)))
+$(eval $(call pf_tb_test,slips_formats,slips_formats,rtl/pf_build_min.f,+vectors=$(BUILD_DIR)/slips_formats,\
+  $(foreach f,$(PF_TB_FORMATS),$(call PF_TB_VECTOR_FILE,slips_formats/$(f)))))
+$(foreach t,saturation_16qam bpsk_elliptical,\
+  $(eval $(call pf_tb_test,$(t),$(t),rtl/pf_build_min.f,$(call PF_TB_VECTORS,$(t)),$(call PF_TB_VECTOR_FILE,$(t)))))
+
+# vector_run takes the channel from +vectors and the configuration from plusargs. Long channel
+# runs name it the same way, outside TESTS.
+$(eval $(call pf_tb_test,vector_run_example,vector_run,rtl/pf_build_min.f,$(call PF_TB_VECTORS,vector_run_example) \
+  +format=3 +groups=2 +period=64 +sym_level=128 +cma_radius=845 +rde=0 +llr_scale=16 +llr_width4=0 \
+  +mu_cma=8 +mu_dd=6 +cma_periods=16 +foe_alpha=10,$(call PF_TB_VECTOR_FILE,vector_run_example)))
+
+# Every test here but format_registers needs a format other than DP-QPSK, which is not built yet.
+PF_TB_FORMAT_TESTS := formats_shares slips_formats saturation_16qam bpsk_elliptical format_reconfig \
+  multi_context_isolation_formats update_delay_corner commit_share_format_stalled format_registers \
+  vector_run_example
+TESTS += $(PF_TB_FORMAT_TESTS)
+KNOWN_FAIL += $(PF_TB_FORMAT_TESTS)
 
 # MODEL SELF-CHECK
 .PHONY: pf_model_selftest

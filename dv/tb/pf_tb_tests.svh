@@ -1,5 +1,6 @@
 // TEST SETUP
 string vectors = "";
+string run_name = "";
 localparam longint REACQUIRE_SYMBOLS = 65536;
 
 task automatic start_test();
@@ -105,8 +106,8 @@ task automatic test_slips();
   if (value[15:0] < 16'(slips.size())) $fatal(1, "pf_tb: CNT_SLIP %0d, expected at least %0d", value[15:0], slips.size());
 endtask
 
-task automatic test_saturation();
-  cfg_t cfg = cfg_default();
+task automatic test_saturation(int format);
+  cfg_t cfg = (format == FORMAT_QPSK) ? cfg_default() : cfg_format(format, 4, 40);
   cfg.groups = 4;
   cfg.pilot_period = 40;
   run_vectors(cfg, 16);
@@ -375,6 +376,7 @@ task automatic truth_start();
   lock_symbol = -1;
   relock_symbol = -1;
   locked_beats = 0;
+  bits_checked = 0;
   misaligned = 0;
 endtask
 
@@ -784,16 +786,392 @@ task automatic test_cma_saturation();
   drain_and_account();
 endtask
 
+// FORMATS ON SHARES
+// Every format runs on 4, 16 and 32 slots, with pilots off, at period 40 and at period 256, and
+// with both code widths. The runs are packed into passes that fill the calendar, and context 0
+// of each pass is also checked against its sent bits.
+typedef struct {
+  int format;
+  int groups;
+  int period;
+  int width4;
+} format_run_t;
+
+task automatic format_pass(format_run_t runs[$], int blocks);
+  int lock_limit;
+  for (int c = 0; c < runs.size(); c++) begin
+    cfg_t cfg = cfg_format(runs[c].format, runs[c].groups, runs[c].period);
+    cfg.llr_width4 = runs[c].width4;
+    cfg.cma_periods = 2;
+    cfg.rde = (runs[c].format + runs[c].groups) % 2;
+    commit(c, cfg);
+  end
+  truth_start();
+  for (int c = 0; c < runs.size(); c++) channel_start(c, 4 * runs[c].groups, blocks, SOURCE_RANDOM, c + 1);
+  drain_and_account();
+
+  // LOCK AND BITS
+  for (int c = 0; c < runs.size(); c++) begin
+    string name = $sformatf("%s on %0d slots, period %0d, %0d-bit codes", format_name(runs[c].format),
+                            4 * runs[c].groups, runs[c].period, runs[c].width4 ? 4 : 5);
+    if (runs[c].period == 0) begin
+      if (sb_lock_symbols[c] >= 0) $fatal(1, "pf_tb: %s context %0d (%s) locked with pilots off", test_name, c, name);
+      $display("pf_tb: %s context %0d %s, %0d beats", test_name, c, name, sb_per_ctx[c]);
+      continue;
+    end
+    if (sb_lock_symbols[c] < 0) $fatal(1, "pf_tb: %s context %0d (%s) never locked", test_name, c, name);
+    if (sb_lock_lost[c] != 0) $fatal(1, "pf_tb: %s context %0d (%s) lost lock", test_name, c, name);
+    $display("pf_tb: %s context %0d %s, lock after %0d symbols, %0d beats", test_name, c, name,
+             sb_lock_symbols[c], sb_per_ctx[c]);
+  end
+  if (runs[0].period != 0) begin
+    if (misaligned != 0) $fatal(1, "pf_tb: %s removed the wrong lanes in %0d beats", test_name, misaligned);
+    if (bits_checked == 0) $fatal(1, "pf_tb: %s checked no bit on context 0", test_name);
+    if (errors_between(0, 1 << 30) != 0)
+      $fatal(1, "pf_tb: %s context 0 has %0d bit errors in %0d bits after lock", test_name,
+             errors_between(0, 1 << 30), bits_checked);
+  end
+endtask
+
+task automatic test_formats_shares();
+  int shares[3] = '{4, 1, 8};  // groups, largest last so the small ones pack first
+  int periods[3] = '{0, 40, 256};
+  format_run_t pending[$];
+  format_run_t pass_runs[$];
+  int passes = 0;
+  int blocks = 16 * 256 / int'(P);  // sixteen frames of the longest period
+  foreach (shares[s])
+    for (int format = 0; format < 4; format++)
+      foreach (periods[i])
+        for (int width4 = 0; width4 < 2; width4++)
+          pending.push_back('{format, shares[s], periods[i], width4});
+
+  // PASSES
+  while (pending.size() > 0) begin
+    int used = 0;
+    pass_runs.delete();
+    for (int i = 0; i < pending.size(); i++) begin
+      if (pass_runs.size() < CONTEXTS && used + pending[i].groups <= 8) begin
+        used += pending[i].groups;
+        pass_runs.push_back(pending[i]);
+        pending.delete(i);
+        i--;
+      end
+    end
+    if (passes > 0) start_test();
+    format_pass(pass_runs, blocks);
+    passes++;
+  end
+  $display("pf_tb: %s ran 72 settings in %0d passes", test_name, passes);
+endtask
+
+// SLIPS IN EVERY FORMAT
+// One vector file per format, each with a step on a data symbol and one on a pilot.
+task automatic test_slips_formats();
+  string base = vectors;
+  int period = 40;
+  int slips[$] = '{3001, 6000};
+  for (int format = 0; format < 4; format++) begin
+    logic [31:0] value;
+    int expected;
+    cfg_t cfg = cfg_format(format, 8, period);
+    if (format > 0) start_test();
+    truth_start();
+    ch_truth = 1'b0;
+    vectors = {base, "/", format_name(format), "/channel"};
+    run_vectors(cfg, 32);
+    drain_and_account();
+    report_lock(period);
+    if (sb_lock_lost[0] != 0) $fatal(1, "pf_tb: %s %s lost lock", test_name, format_name(format));
+    for (int i = 0; i < slips.size(); i++) begin
+      longint from = slips[i] + 2 * period + 2;
+      longint to = (i + 1 < slips.size()) ? slips[i+1] : bits_x.size();
+      int errors = errors_between(from, to);
+      $display("pf_tb: %s %s slip at symbol %0d: %0d bit errors before symbol %0d, %0d after", test_name,
+               format_name(format), slips[i], errors_between(slips[i], from), from, errors);
+      if (errors != 0)
+        $fatal(1, "pf_tb: %s %s slip at symbol %0d not corrected within two pilot periods", test_name,
+               format_name(format), slips[i]);
+    end
+    if (errors_between(lock_symbol, slips[0]) != 0)
+      $fatal(1, "pf_tb: %s %s bit errors before the first slip", test_name, format_name(format));
+
+    // A half-turn format may absorb a quarter step in its phase search, so its count can be lower
+    apb_read(ctx_addr(0, OFS_CNT_SLIP), value);
+    expected = pf_model_probe(0, 3);
+    $display("pf_tb: %s %s CNT_SLIP %0d, model %0d, %0d steps sent", test_name, format_name(format),
+             value[15:0], expected, slips.size());
+    if (int'(value[15:0]) != expected)
+      $fatal(1, "pf_tb: %s %s CNT_SLIP %0d, model %0d", test_name, format_name(format), value[15:0], expected);
+    if ((format == FORMAT_QPSK || format == FORMAT_16QAM) && expected < slips.size())
+      $fatal(1, "pf_tb: %s %s corrected %0d of %0d quarter steps", test_name, format_name(format), expected,
+             slips.size());
+  end
+  vectors = base;
+endtask
+
+// ELLIPTICAL DP-BPSK
+// The two BPSK streams arrive as x = (a + jb)/sqrt(2) and y = (ja + b)/sqrt(2). Both outputs
+// have a constant modulus from the start, so only the decision-directed loop can separate them.
+task automatic test_bpsk_elliptical();
+  cfg_t cfg = cfg_format(FORMAT_BPSK, 8, 40);
+  run_vectors(cfg, 32);
+  drain_and_account();
+  report_lock(40);
+  if (sb_lock_lost[0] != 0) $fatal(1, "pf_tb: %s lost lock %0d times", test_name, sb_lock_lost[0]);
+  $display("pf_tb: %s %0d bit errors in %0d bits after lock", test_name, errors_between(0, 1 << 30),
+           bits_checked);
+  if (bits_checked == 0) $fatal(1, "pf_tb: %s checked no bit", test_name);
+  if (errors_between(0, 1 << 30) != 0) $fatal(1, "pf_tb: %s streams not separated", test_name);
+endtask
+
+// FORMAT RECONFIGURATION
+// Context 0 goes through four formats by restarting commits while seven contexts of mixed formats
+// run beside it. The frame position printed is that of the restart block's first symbol.
+task automatic test_format_reconfig();
+  int formats[4] = '{FORMAT_QPSK, FORMAT_16QAM, FORMAT_BPSK, FORMAT_8QAM};
+  int period = 200;  // not a multiple of the block, so restart positions vary
+  if (CONTEXTS < 8) $fatal(1, "pf_tb: %s needs eight contexts", test_name);
+  for (int c = 1; c < 8; c++) begin
+    cfg_t cfg = cfg_format(c % 4, 1, (c % 3 == 0) ? 0 : (c % 3 == 1 ? 40 : 256));
+    cfg.rde = c / 4;
+    commit(c, cfg);
+  end
+  commit(0, cfg_format(formats[0], 1, period));
+  truth_start();
+  for (int c = 0; c < 8; c++) channel_start(c, 4, 1 << 20, SOURCE_RANDOM, c + 1);
+  wait_lock(0, 1'b1, int'(REACQUIRE_SYMBOLS / P) * 8);
+  $display("pf_tb: %s %s first lock after %0d symbols", test_name, format_name(formats[0]), sb_lock_symbols[0]);
+
+  for (int i = 1; i < 4; i++) begin
+    longint commit_symbol;
+    longint restart_symbol;
+    wait_cycles(400);
+    if (errors_between(relock_symbol, 1 << 30) != 0)
+      $fatal(1, "pf_tb: %s %s has %0d bit errors after lock", test_name, format_name(formats[i-1]),
+             errors_between(relock_symbol, 1 << 30));
+
+    // Aim the request at the middle of a frame
+    while ((ch_symbol[0] % period) < period / 4 || (ch_symbol[0] % period) >= period / 2) wait_cycles(1);
+    commit_symbol = ch_symbol[0];
+    commit(0, cfg_format(formats[i], 1, period));
+    ch_format[0] = formats[i];
+    wait_cycles(100);
+    if (sb_lock[0]) $fatal(1, "pf_tb: %s still locked after the commit to %s", test_name, format_name(formats[i]));
+    wait_lock(0, 1'b1, int'(REACQUIRE_SYMBOLS / P) * 8);
+    restart_symbol = longint'(seq_ahead(file_seq0, sb_restart_seq[0])) * P;
+    $display("pf_tb: %s %s to %s: request at frame position %0d, restart at position %0d, relock after %0d symbols",
+             test_name, format_name(formats[i-1]), format_name(formats[i]), commit_symbol % period,
+             restart_symbol % period, sb_lock_symbols[0]);
+    if (restart_symbol % period < 2)
+      $fatal(1, "pf_tb: %s commit to %s landed on a frame start", test_name, format_name(formats[i]));
+    if (sb_lock_symbols[0] > REACQUIRE_SYMBOLS)
+      $fatal(1, "pf_tb: %s relock on %s took more than %0d symbols", test_name, format_name(formats[i]),
+             REACQUIRE_SYMBOLS);
+  end
+  wait_cycles(400);
+  for (int c = 0; c < 8; c++) ch_left[c] = 0;
+  drain_and_account();
+  if (misaligned != 0) $fatal(1, "pf_tb: %s removed the wrong lanes in %0d beats", test_name, misaligned);
+  if (errors_between(relock_symbol, 1 << 30) != 0)
+    $fatal(1, "pf_tb: %s %s has %0d bit errors after lock", test_name, format_name(formats[3]),
+           errors_between(relock_symbol, 1 << 30));
+  for (int c = 1; c < 8; c++) begin
+    if (active_cfg[c].pilot_period != 0 && (sb_lock_symbols[c] < 0 || sb_lock_lost[c] != 0))
+      $fatal(1, "pf_tb: %s context %0d did not hold its lock", test_name, c);
+    expect_counter(c, OFS_CNT_DROP, "CNT_DROP", 0);
+  end
+endtask
+
+// MIXED-FORMAT ISOLATION
+// The stalled context and the seven others run four formats. The model comparison shows the seven
+// unchanged, so no recorded pass is needed.
+task automatic test_isolation_formats();
+  int stalled = 3;
+  if (CONTEXTS < 8) $fatal(1, "pf_tb: %s needs eight contexts", test_name);
+  for (int c = 0; c < 8; c++) begin
+    cfg_t cfg = cfg_format(c % 4, 1, 64);
+    cfg.rde = c / 4;
+    commit(c, cfg);
+  end
+  sink_mode[stalled] = SINK_STALL;
+  sink_stall_from[stalled] = cycle + 500;
+  sink_stall_to[stalled] = cycle + 20500;
+  for (int c = 0; c < 8; c++) channel_start(c, 4, 2700, SOURCE_RANDOM, 1);
+  drain_and_account(1'b1);
+  if (sb_missing[stalled] == 0) $fatal(1, "pf_tb: %s the stalled context dropped nothing", test_name);
+  for (int c = 0; c < 8; c++) begin
+    if (c == stalled) continue;
+    if (sb_missing[c] != 0) mismatch(c, in_seq[c], "missing beats", 0, 0, sb_missing[c]);
+    if (sb_lock_symbols[c] < 0 || sb_lock_lost[c] != 0)
+      $fatal(1, "pf_tb: %s context %0d (%s) did not hold its lock", test_name, c, format_name(c % 4));
+  end
+  $display("pf_tb: %s stalled context dropped %0d blocks, %0d beats checked", test_name, sb_missing[stalled],
+           sb_checked);
+endtask
+
+// UPDATE DELAY CORNER
+// At 32 slots D is 64 blocks and the shortest legal period is 16 blocks, so four updates are always
+// pending and each is due at block n + D with the blocks before it still in the pipeline.
+task automatic test_update_corner();
+  logic [31:0] live;
+  for (int pass = 0; pass < 8; pass++) begin
+    cfg_t cfg = cfg_format(pass % 4, 8, 40);
+    cfg.rde = pass / 4;
+    cfg.upd_log2 = 4;
+    cfg.cma_periods = 2;
+    if (pass > 0) start_test();
+    commit(0, cfg);
+    apb_read(ctx_addr(0, OFS_LIVE), live);
+    if (int'(live[30:24]) != 64) $fatal(1, "pf_tb: %s LIVE update delay %0d, expected 64", test_name, live[30:24]);
+    channel_start(0, 32, 500, SOURCE_RANDOM, pass + 1);
+    drain_and_account();
+    apb_read(ctx_addr(0, OFS_LIVE), live);
+    if (!live[3]) $fatal(1, "pf_tb: %s %s rde %0d never left CMA", test_name, format_name(cfg.format), cfg.rde);
+    if (sb_lock_symbols[0] < 0 || sb_lock_lost[0] != 0)
+      $fatal(1, "pf_tb: %s %s rde %0d did not hold its lock", test_name, format_name(cfg.format), cfg.rde);
+    $display("pf_tb: %s %s rde %0d, %0d blocks at D = 64, periods ended %0d", test_name, format_name(cfg.format),
+             cfg.rde, sb_per_ctx[0], pf_model_probe(0, 2));
+  end
+endtask
+
+// SHARE AND FORMAT IN ONE COMMIT, EGRESS STALLED
+// Context 0's queue is full and more of its blocks are in flight when one commit changes its share
+// and format. Its ingress stops first, so every block issued under the new configuration reaches a
+// drained queue and the restart block is delivered.
+task automatic test_commit_stalled();
+  logic [31:0] value;
+  int delivered;
+  int overflow;
+  cfg_t cfg = cfg_format(FORMAT_QPSK, 1, 40);
+  cfg_t other = cfg_format(FORMAT_8QAM, 1, 40);
+  commit(1, other);
+  commit(0, cfg);
+  channel_start(0, 4, 1 << 20, SOURCE_RANDOM, 1);
+  channel_start(1, 4, 1 << 20, SOURCE_RANDOM, 2);
+  wait_lock(0, 1'b1, 8000);
+
+  // STALL
+  sink_mode[0] = SINK_NEVER;
+  wait_cycles(80);
+  delivered = sb_per_ctx[0];
+  ch_left[0] = 0;
+  wait_cycles(12);
+  cfg = cfg_format(FORMAT_16QAM, 2, 40);
+  commit(0, cfg);
+  if (sb_per_ctx[0] != delivered) $fatal(1, "pf_tb: %s context 0 delivered with its sink stalled", test_name);
+  apb_read(REG_GROUP_OWNER, value);
+  if (group_owner(value, 0) != 1 || group_owner(value, 1) != 0 || group_owner(value, 2) != 0)
+    $fatal(1, "pf_tb: %s groups 1 and 2 not with context 0 (GROUP_OWNER 0x%08h)", test_name, value);
+  expect_read(REG_GROUP_STATE, 32'h0000_0007, 32'h0000_FFFF);
+  expect_read(ctx_addr(0, OFS_ACT_CFG0), cfg_word(cfg, 0));
+  wait_cycles(2 * ROUND_SLOTS);
+
+  // RELEASE
+  // The sink and the new traffic start together.
+  sink_mode[0] = SINK_ALWAYS;
+  channel_start(0, 8, 1 << 20, SOURCE_RANDOM, 3);
+  wait_lock(0, 1'b1, int'(REACQUIRE_SYMBOLS / P) * 8);
+  $display("pf_tb: %s relock on %s at 8 slots after %0d symbols", test_name, format_name(cfg.format),
+           sb_lock_symbols[0]);
+  wait_cycles(400);
+  ch_left[0] = 0;
+  ch_left[1] = 0;
+  drain_and_account(1'b1);
+  apb_read(ctx_addr(0, OFS_CNT_OVERFLOW), value);
+  overflow = int'(value[15:0]);
+  if (overflow == 0) $fatal(1, "pf_tb: %s no block of context 0 met a full queue", test_name);
+  if (sb_missing[1] != 0) mismatch(1, in_seq[1], "missing beats", 0, 0, sb_missing[1]);
+  expect_counter(1, OFS_CNT_OVERFLOW, "CNT_OVERFLOW", 0);
+  for (int c = 0; c < 2; c++) expect_counter(c, OFS_CNT_DROP, "CNT_DROP", 0);
+  if (sb_lock_lost[1] != 0) $fatal(1, "pf_tb: %s context 1 lost lock", test_name);
+  $display("pf_tb: %s context 0 dropped %0d blocks at the full queue", test_name, sb_missing[0]);
+endtask
+
+// FORMAT REGISTERS
+task automatic test_format_registers();
+  cfg_t cfg;
+  expect_read(REG_BUILD1, 32'h00F0_0000, 32'h00F0_0000);
+  apb_write(ctx_addr(0, OFS_CFG0 + 12'h4), 32'h1000_0000, 4'h8);
+  expect_read(ctx_addr(0, OFS_CFG0 + 12'h4), 32'h1040_8C44);
+  for (int format = 0; format < 4; format++) begin
+    cfg = cfg_format(format, 1, 40);
+    cfg.rde = format % 2;
+    commit(0, cfg);
+    expect_read(ctx_addr(0, OFS_ACT_CFG0), cfg_word(cfg, 0));
+    expect_read(ctx_addr(0, OFS_ACT_CFG0 + 12'h4), cfg_word(cfg, 1));
+    expect_read(ctx_addr(0, OFS_ACT_CFG0 + 12'h8), cfg_word(cfg, 2));
+  end
+endtask
+
+// VECTOR RUN
+// One context on a vector file, with its configuration from plusargs. Runs that name it are
+// declared with their channel in the test list.
+task automatic test_vector_run();
+  int format = FORMAT_QPSK;
+  int groups = 8;
+  int period = 0;
+  int value;
+  longint errors;
+  cfg_t cfg;
+  void'($value$plusargs("format=%d", format));
+  void'($value$plusargs("groups=%d", groups));
+  void'($value$plusargs("period=%d", period));
+  cfg = cfg_format(format, groups, period);
+  if ($value$plusargs("sym_level=%d", value)) cfg.sym_level = value;
+  if ($value$plusargs("cma_radius=%d", value)) cfg.cma_radius = value;
+  if ($value$plusargs("rde=%d", value)) cfg.rde = value;
+  if ($value$plusargs("llr_scale=%d", value)) cfg.llr_scale = value;
+  if ($value$plusargs("llr_width4=%d", value)) cfg.llr_width4 = value;
+  if ($value$plusargs("upd_log2=%d", value)) cfg.upd_log2 = value;
+  if ($value$plusargs("mu_cma=%d", value)) cfg.mu_cma = value;
+  if ($value$plusargs("mu_dd=%d", value)) cfg.mu_dd = value;
+  if ($value$plusargs("cma_periods=%d", value)) cfg.cma_periods = value;
+  if ($value$plusargs("foe_alpha=%d", value)) cfg.foe_alpha = value;
+  $display("pf_tb: %s %s, %0d slots, period %0d, CFG 0x%08h 0x%08h 0x%08h 0x%08h", run_name,
+           format_name(format), 4 * groups, period, cfg_word(cfg, 0), cfg_word(cfg, 1), cfg_word(cfg, 2),
+           cfg_word(cfg, 3));
+  run_vectors(cfg, 4 * groups);
+  while (!channels_idle()) begin
+    wait_cycles(64);
+    if (period != 0 && sb_lock_lost[0] != 0)
+      $fatal(1, "pf_tb: %s lost lock after first lock, near symbol %0d", run_name, longint'(in_seq[0]) * P);
+  end
+  drain_and_account();
+  if (period != 0) begin
+    if (sb_lock_lost[0] != 0) $fatal(1, "pf_tb: %s lost lock after first lock", run_name);
+    if (lock_symbol < 0) $fatal(1, "pf_tb: %s never locked", run_name);
+    if (misaligned != 0) $fatal(1, "pf_tb: %s removed the wrong lanes in %0d beats", run_name, misaligned);
+  end
+  errors = errors_between(0, 1 << 30);
+  $display("pf_tb: %s lock at symbol %0d, %0d bit errors in %0d bits after lock", run_name, lock_symbol,
+           errors, bits_checked);
+endtask
+
 // TEST SELECTION
 initial begin
   void'($value$plusargs("test=%s", test_name));
   void'($value$plusargs("vectors=%s", vectors));
+  if (!$value$plusargs("name=%s", run_name)) run_name = test_name;
   for (int c = 0; c < CONTEXTS; c++) sink_mode[c] = SINK_ALWAYS;
   #1;
   case (test_name)
     "backpressure_long": cycle_budget = 60000;
     "multi_context_isolation": cycle_budget = 80000;
     "relock_new_offset", "reacquire_budget": cycle_budget = 120000;
+    "formats_shares": cycle_budget = 60000;
+    "slips_formats": cycle_budget = 20000;
+    "saturation_16qam": cycle_budget = 20000;
+    "bpsk_elliptical": cycle_budget = 20000;
+    "format_reconfig": cycle_budget = 80000;
+    "multi_context_isolation_formats": cycle_budget = 40000;
+    "update_delay_corner": cycle_budget = 20000;
+    "commit_share_format_stalled": cycle_budget = 40000;
+    "format_registers": cycle_budget = 5000;
+    "vector_run": begin
+      cycle_budget = 1000000;
+      void'($value$plusargs("cycles=%d", cycle_budget));
+    end
     default: cycle_budget = 40000;
   endcase
   start_test();
@@ -806,7 +1184,7 @@ initial begin
     "pilot_256": test_pilots(256);
     "slips": test_slips();
     "accuracy": test_accuracy();
-    "saturation": test_saturation();
+    "saturation": test_saturation(FORMAT_QPSK);
     "backpressure_random": test_backpressure(1'b0);
     "backpressure_long": test_backpressure(1'b1);
     "global_reset_mid_traffic": test_global_reset();
@@ -830,6 +1208,16 @@ initial begin
     "pilot_straddle": test_pilots(40);
     "status_sticky": test_status_sticky();
     "cma_saturation": test_cma_saturation();
+    "formats_shares": test_formats_shares();
+    "slips_formats": test_slips_formats();
+    "saturation_16qam": test_saturation(FORMAT_16QAM);
+    "bpsk_elliptical": test_bpsk_elliptical();
+    "format_reconfig": test_format_reconfig();
+    "multi_context_isolation_formats": test_isolation_formats();
+    "update_delay_corner": test_update_corner();
+    "commit_share_format_stalled": test_commit_stalled();
+    "format_registers": test_format_registers();
+    "vector_run": test_vector_run();
     default: $fatal(1, "pf_tb: unknown test %s", test_name);
   endcase
   pass();
