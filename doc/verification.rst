@@ -83,6 +83,73 @@ are bound into every top-level run.
    * - ``bad_tdest``, ``apb_unmapped``
      - error paths (``bad_tdest`` runs on a six-context list, because no
        shipped build leaves a TDEST value unused)
+   * - ``formats_shares``
+     - every format on 4, 16 and 32 slots, with pilots off, at period 40 and
+       at period 256, with 4-bit and 5-bit codes (72 settings packed into 39
+       passes that fill the calendar), lock held where pilots are on, no lock
+       where they are off, and no bit error on context 0 of each pass
+   * - ``slips_formats``
+     - two quarter-turn steps per format, the second on a pilot, none left
+       uncorrected two pilot periods after the step, and ``CNT_SLIP`` equal to
+       the model's count
+   * - ``saturation_16qam``
+     - DP-16-QAM with the ADC clipping, then full-scale noise
+   * - ``bpsk_elliptical``
+     - DP-BPSK sent as ``x = (a + jb)/sqrt(2)``, ``y = (ja + b)/sqrt(2)``
+       separates and shows no bit error after lock
+   * - ``format_reconfig``
+     - one context goes from DP-QPSK to DP-16-QAM, DP-BPSK and DP-8-QAM by
+       commits in mid frame beside seven contexts of mixed formats, and
+       relocks within 2^16 of its symbols each time
+   * - ``multi_context_isolation_formats``
+     - the isolation test with the eight contexts in four formats
+   * - ``update_delay_corner``
+     - one context on 32 slots with ``U = 16`` and ``D = 64`` in every format,
+       decision-directed and radius-directed
+   * - ``commit_share_format_stalled``
+     - one commit changes share and format while the context's queue is full
+       and its sink stalled
+   * - ``format_registers``
+     - ``BUILD1`` lists four formats, ``rde`` is writable, and a commit of each
+       format is applied
+   * - ``vector_run_example``
+     - a short DP-16-QAM channel run through ``vector_run``
+
+The tests that need a format other than DP-QPSK are in ``KNOWN_FAIL`` until
+those formats are built. Their own source gives ``L`` 32 ADC units in every
+format, so the recommended ``sym_level`` of 128 applies. The channel files
+use the generator's ``--amplitude`` for the same level (22.6, 32, 55.4 and
+71.6 RMS per real component for DP-BPSK, DP-QPSK, DP-8-QAM and DP-16-QAM).
+
+Channel runs
+~~~~~~~~~~~~
+
+``vector_run`` runs one context on a channel file from ``pf_channel.py`` and
+takes its configuration from plusargs. It checks every beat against the model,
+fails on a lock loss after the first lock when pilots are on, and prints one
+line ``pf_tb: NAME lock at symbol X, E bit errors in B bits after lock``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plusarg
+     - Meaning
+   * - ``+vectors=PREFIX``
+     - channel files ``PREFIX.blocks.hex`` and ``PREFIX.bits.hex``
+   * - ``+format``, ``+groups``, ``+period``
+     - format code, share in groups (4 slots each) and pilot period
+   * - ``+sym_level``, ``+cma_radius``, ``+rde``
+     - level, CMA radius and the radius-directed mode bit
+   * - ``+llr_scale``, ``+llr_width4``
+     - LLR scale and code width
+   * - ``+upd_log2``, ``+mu_cma``, ``+mu_dd``, ``+cma_periods``, ``+foe_alpha``
+     - optional, the format's testbench defaults otherwise
+   * - ``+cycles``
+     - optional cycle budget, 10^6 by default
+
+A run is declared in ``dv/tests.mk`` with ``pf_tb_vectors`` for its channel
+and ``pf_tb_test`` with the test ``vector_run``. The target name is passed as
+``+name`` and is the ``NAME`` of the result line.
 
 Unit benches
 ------------
@@ -130,9 +197,6 @@ Planned tests
 These cases have no test yet, because the feature is not built or the run
 does not exist. Each is in the known-issues list of the README.
 
-- ``bpsk_elliptical``: DP-BPSK sent on an elliptical polarization state
-  (``x = (a + jb)/sqrt(2)``, ``y = (ja + b)/sqrt(2)``) must separate the two
-  streams and keep them apart in decision-directed mode.
 - ``sop_100khz_4`` and ``sop_100khz_32``: polarization rotation at 100 kHz on
   a 4-slot and on a 32-slot context, BER within the accuracy bound.
 - ``accuracy_16qam``: DP-16-QAM at 6.8 GBd, 500 kHz linewidth and 50 ps DGD at
