@@ -83,11 +83,12 @@ are bound into every top-level run.
    * - ``bad_tdest``, ``apb_unmapped``
      - error paths (``bad_tdest`` runs on a six-context list, because no
        shipped build leaves a TDEST value unused)
-   * - ``formats_shares``
+   * - ``formats_shares``, ``formats_shares_min``, ``formats_shares_max``
      - every format on 4, 16 and 32 slots, with pilots off, at period 40 and
-       at period 256, with 4-bit and 5-bit codes (72 settings packed into 39
-       passes that fill the calendar), lock held where pilots are on, no lock
-       where they are off, and no bit error on context 0 of each pass
+       at period 256, with 4-bit and 5-bit codes (72 settings packed into
+       passes that fill the calendar, 39 on the default build), lock held
+       where pilots are on, no lock where they are off, and no bit error on
+       context 0 of each pass
    * - ``slips_formats``
      - two quarter-turn steps per format, the second on a pilot, none left
        uncorrected two pilot periods after the step, and ``CNT_SLIP`` equal to
@@ -113,7 +114,7 @@ are bound into every top-level run.
      - ``BUILD1`` lists four formats, ``rde`` is writable, and a commit of each
        format is applied
    * - ``vector_run_example``
-     - a short DP-16-QAM channel run through ``vector_run``
+     - a short DP-QPSK channel run at 16 dB through ``vector_run``
 
 The tests that need a format other than DP-QPSK are in ``KNOWN_FAIL`` until
 those formats are built. Their own source gives ``L`` 32 ADC units in every
@@ -145,7 +146,7 @@ line ``pf_tb: NAME lock at symbol X, E bit errors in B bits after lock``.
    * - ``+upd_log2``, ``+mu_cma``, ``+mu_dd``, ``+cma_periods``, ``+foe_alpha``
      - optional, the format's testbench defaults otherwise
    * - ``+cycles``
-     - optional cycle budget, 10^6 by default
+     - cycle budget, 10^6 by default (every test takes it)
 
 A run is declared in ``dv/tests.mk`` with ``pf_tb_vectors`` for its channel
 and ``pf_tb_test`` with the test ``vector_run``. The target name is passed as

@@ -92,13 +92,15 @@ $(foreach f,$(PF_TB_FORMATS),$(eval $(call pf_tb_vectors,slips_formats/$(f),--sy
 $(eval $(call pf_tb_vectors,saturation_16qam,--syms-per-block 8 --blocks 800 --format 16qam --pilot-period 40 --saturate))
 $(eval $(call pf_tb_vectors,bpsk_elliptical,--syms-per-block 8 --blocks 1500 --format bpsk --bpsk-elliptical \
   --amplitude $(PF_TB_AMPLITUDE_bpsk) --pilot-period 40))
-$(eval $(call pf_tb_vectors,vector_run_example,--syms-per-block 8 --blocks 2000 --format 16qam \
-  --amplitude $(PF_TB_AMPLITUDE_16qam) --pilot-period 64 --snr-db 24 --freq-offset-hz 20e6 --linewidth-hz 100e3 --dgd-ps 10))
+$(eval $(call pf_tb_vectors,vector_run_example,--syms-per-block 8 --blocks 2000 --format qpsk \
+  --pilot-period 64 --snr-db 16 --freq-offset-hz 20e6 --linewidth-hz 100e3 --dgd-ps 10))
 
 $(foreach t,formats_shares format_reconfig multi_context_isolation_formats,\
   $(eval $(call pf_tb_test,$(t),$(t),rtl/pf_build_default.f)))
 $(foreach t,update_delay_corner commit_share_format_stalled format_registers,\
   $(eval $(call pf_tb_test,$(t),$(t),rtl/pf_build_min.f)))
+$(eval $(call pf_tb_test,formats_shares_min,formats_shares,rtl/pf_build_min.f))
+$(eval $(call pf_tb_test,formats_shares_max,formats_shares,rtl/pf_build_max.f))
 $(eval $(call pf_tb_test,slips_formats,slips_formats,rtl/pf_build_min.f,+vectors=$(BUILD_DIR)/slips_formats,\
   $(foreach f,$(PF_TB_FORMATS),$(call PF_TB_VECTOR_FILE,slips_formats/$(f)))))
 $(foreach t,saturation_16qam bpsk_elliptical,\
@@ -107,14 +109,13 @@ $(foreach t,saturation_16qam bpsk_elliptical,\
 # vector_run takes the channel from +vectors and the configuration from plusargs. Long channel
 # runs name it the same way, outside TESTS.
 $(eval $(call pf_tb_test,vector_run_example,vector_run,rtl/pf_build_min.f,$(call PF_TB_VECTORS,vector_run_example) \
-  +format=3 +groups=2 +period=64 +sym_level=128 +cma_radius=845 +rde=0 +llr_scale=16 +llr_width4=0 \
-  +mu_cma=8 +mu_dd=6 +cma_periods=16 +foe_alpha=10,$(call PF_TB_VECTOR_FILE,vector_run_example)))
+  +format=1 +groups=2 +period=64 +sym_level=128 +cma_radius=128 +rde=0 +llr_scale=16 +llr_width4=0 \
+  +cma_periods=16,$(call PF_TB_VECTOR_FILE,vector_run_example)))
 
-# Every test here but format_registers needs a format other than DP-QPSK, which is not built yet.
-PF_TB_FORMAT_TESTS := formats_shares slips_formats saturation_16qam bpsk_elliptical format_reconfig \
-  multi_context_isolation_formats update_delay_corner commit_share_format_stalled format_registers \
-  vector_run_example
-TESTS += $(PF_TB_FORMAT_TESTS)
+# These need the formats other than DP-QPSK, which are not built yet.
+PF_TB_FORMAT_TESTS := formats_shares formats_shares_min formats_shares_max slips_formats saturation_16qam bpsk_elliptical format_reconfig \
+  multi_context_isolation_formats update_delay_corner commit_share_format_stalled format_registers
+TESTS += $(PF_TB_FORMAT_TESTS) vector_run_example
 KNOWN_FAIL += $(PF_TB_FORMAT_TESTS)
 
 # MODEL SELF-CHECK

@@ -114,6 +114,9 @@ package pf_tb_pkg;
   localparam int FORMAT_8QAM = 2;
   localparam int FORMAT_16QAM = 3;
 
+  // DP-QPSK first, so a run shows the built format before the others
+  localparam int FORMAT_ORDER[4] = '{FORMAT_QPSK, FORMAT_16QAM, FORMAT_BPSK, FORMAT_8QAM};
+
   function automatic string format_name(int format);
     case (format)
       FORMAT_BPSK: return "bpsk";

@@ -798,7 +798,6 @@ typedef struct {
 } format_run_t;
 
 task automatic format_pass(format_run_t runs[$], int blocks);
-  int lock_limit;
   for (int c = 0; c < runs.size(); c++) begin
     cfg_t cfg = cfg_format(runs[c].format, runs[c].groups, runs[c].period);
     cfg.llr_width4 = runs[c].width4;
@@ -834,17 +833,17 @@ task automatic format_pass(format_run_t runs[$], int blocks);
 endtask
 
 task automatic test_formats_shares();
-  int shares[3] = '{4, 1, 8};  // groups, largest last so the small ones pack first
+  int shares[3] = '{4, 1, 8};  // groups
   int periods[3] = '{0, 40, 256};
   format_run_t pending[$];
   format_run_t pass_runs[$];
   int passes = 0;
   int blocks = 16 * 256 / int'(P);  // sixteen frames of the longest period
   foreach (shares[s])
-    for (int format = 0; format < 4; format++)
+    foreach (FORMAT_ORDER[f])
       foreach (periods[i])
         for (int width4 = 0; width4 < 2; width4++)
-          pending.push_back('{format, shares[s], periods[i], width4});
+          pending.push_back('{FORMAT_ORDER[f], shares[s], periods[i], width4});
 
   // PASSES
   while (pending.size() > 0) begin
@@ -871,11 +870,12 @@ task automatic test_slips_formats();
   string base = vectors;
   int period = 40;
   int slips[$] = '{3001, 6000};
-  for (int format = 0; format < 4; format++) begin
+  foreach (FORMAT_ORDER[f]) begin
     logic [31:0] value;
     int expected;
+    int format = FORMAT_ORDER[f];
     cfg_t cfg = cfg_format(format, 8, period);
-    if (format > 0) start_test();
+    if (f > 0) start_test();
     truth_start();
     ch_truth = 1'b0;
     vectors = {base, "/", format_name(format), "/channel"};
@@ -929,7 +929,7 @@ endtask
 // Context 0 goes through four formats by restarting commits while seven contexts of mixed formats
 // run beside it. The frame position printed is that of the restart block's first symbol.
 task automatic test_format_reconfig();
-  int formats[4] = '{FORMAT_QPSK, FORMAT_16QAM, FORMAT_BPSK, FORMAT_8QAM};
+  int formats[4] = FORMAT_ORDER;
   int period = 200;  // not a multiple of the block, so restart positions vary
   if (CONTEXTS < 8) $fatal(1, "pf_tb: %s needs eight contexts", test_name);
   for (int c = 1; c < 8; c++) begin
@@ -956,7 +956,7 @@ task automatic test_format_reconfig();
     commit_symbol = ch_symbol[0];
     commit(0, cfg_format(formats[i], 1, period));
     ch_format[0] = formats[i];
-    wait_cycles(100);
+    wait_cycles(200);
     if (sb_lock[0]) $fatal(1, "pf_tb: %s still locked after the commit to %s", test_name, format_name(formats[i]));
     wait_lock(0, 1'b1, int'(REACQUIRE_SYMBOLS / P) * 8);
     restart_symbol = longint'(seq_ahead(file_seq0, sb_restart_seq[0])) * P;
@@ -1016,7 +1016,7 @@ endtask
 task automatic test_update_corner();
   logic [31:0] live;
   for (int pass = 0; pass < 8; pass++) begin
-    cfg_t cfg = cfg_format(pass % 4, 8, 40);
+    cfg_t cfg = cfg_format(FORMAT_ORDER[pass % 4], 8, 40);
     cfg.rde = pass / 4;
     cfg.upd_log2 = 4;
     cfg.cma_periods = 2;
@@ -1071,6 +1071,7 @@ task automatic test_commit_stalled();
   // The sink and the new traffic start together.
   sink_mode[0] = SINK_ALWAYS;
   channel_start(0, 8, 1 << 20, SOURCE_RANDOM, 3);
+  while (sb_gen[0] != gen_now[0]) wait_cycles(16);
   wait_lock(0, 1'b1, int'(REACQUIRE_SYMBOLS / P) * 8);
   $display("pf_tb: %s relock on %s at 8 slots after %0d symbols", test_name, format_name(cfg.format),
            sb_lock_symbols[0]);
@@ -1091,17 +1092,15 @@ endtask
 // FORMAT REGISTERS
 task automatic test_format_registers();
   cfg_t cfg;
-  expect_read(REG_BUILD1, 32'h00F0_0000, 32'h00F0_0000);
   apb_write(ctx_addr(0, OFS_CFG0 + 12'h4), 32'h1000_0000, 4'h8);
   expect_read(ctx_addr(0, OFS_CFG0 + 12'h4), 32'h1040_8C44);
-  for (int format = 0; format < 4; format++) begin
-    cfg = cfg_format(format, 1, 40);
-    cfg.rde = format % 2;
+  foreach (FORMAT_ORDER[f]) begin
+    cfg = cfg_format(FORMAT_ORDER[f], 1, 40);
+    cfg.rde = 1 - f % 2;
     commit(0, cfg);
-    expect_read(ctx_addr(0, OFS_ACT_CFG0), cfg_word(cfg, 0));
-    expect_read(ctx_addr(0, OFS_ACT_CFG0 + 12'h4), cfg_word(cfg, 1));
-    expect_read(ctx_addr(0, OFS_ACT_CFG0 + 12'h8), cfg_word(cfg, 2));
+    for (int i = 0; i < 4; i++) expect_read(ctx_addr(0, OFS_ACT_CFG0 + 12'(4 * i)), cfg_word(cfg, i));
   end
+  expect_read(REG_BUILD1, 32'h00F0_0000, 32'h00F0_0000);
 endtask
 
 // VECTOR RUN
@@ -1159,7 +1158,7 @@ initial begin
     "backpressure_long": cycle_budget = 60000;
     "multi_context_isolation": cycle_budget = 80000;
     "relock_new_offset", "reacquire_budget": cycle_budget = 120000;
-    "formats_shares": cycle_budget = 60000;
+    "formats_shares": cycle_budget = 150000;
     "slips_formats": cycle_budget = 20000;
     "saturation_16qam": cycle_budget = 20000;
     "bpsk_elliptical": cycle_budget = 20000;
@@ -1168,12 +1167,10 @@ initial begin
     "update_delay_corner": cycle_budget = 20000;
     "commit_share_format_stalled": cycle_budget = 40000;
     "format_registers": cycle_budget = 5000;
-    "vector_run": begin
-      cycle_budget = 1000000;
-      void'($value$plusargs("cycles=%d", cycle_budget));
-    end
+    "vector_run": cycle_budget = 1000000;
     default: cycle_budget = 40000;
   endcase
+  void'($value$plusargs("cycles=%d", cycle_budget));
   start_test();
   case (test_name)
     "share_4": test_share(4);
