@@ -316,7 +316,8 @@ task automatic test_apb_unmapped();
   unmapped.push_back(12'hFFC);
 
   // RESET VALUES
-  expect_read(REG_BUILD1, 32'h0024_2444, 32'h00FF_FFFF);
+  // The formats field is checked by format_registers
+  expect_read(REG_BUILD1, 32'h0004_2444, 32'h000F_FFFF);
   for (int c = 0; c < CONTEXTS; c++)
     for (int i = 0; i < 4; i++) begin
       expect_read(ctx_addr(c, OFS_CFG0 + 12'(4 * i)), cfg_reset(i));
@@ -340,7 +341,7 @@ task automatic test_apb_unmapped();
   apb_write(ctx_addr(0, OFS_CFG0), 32'hFFFF_FFFF);
   expect_read(ctx_addr(0, OFS_CFG0), 32'hFF11_FFF3);
   apb_write(ctx_addr(0, OFS_CFG0 + 12'h4), 32'hFFFF_FFFF);
-  expect_read(ctx_addr(0, OFS_CFG0 + 12'h4), 32'h0FFF_FDF7);
+  expect_read(ctx_addr(0, OFS_CFG0 + 12'h4), 32'h1FFF_FDF7);
   apb_write(REG_ID, 32'h0);
   expect_read(REG_ID, ID_VALUE);
   apb_write(ctx_addr(0, OFS_ACT_CFG0), 32'h0);
