@@ -51,6 +51,10 @@ link_design $top
 read_sdc $sdc
 
 # SYNTHESIS
+# Build buffer trees on nets that reach four or more register or macro pins,
+# as placement will. Left to layout, those nets are timed unbuffered and the
+# setup report then shows fan-out, not logic depth.
+set_layout_estimate -figures {pin_trees 4}
 synthesize
 
 # RESULTS
