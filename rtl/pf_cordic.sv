@@ -1,7 +1,10 @@
 // Pipelined vectoring CORDIC returning the angle of a complex value in turns.
 module pf_cordic
   import pf_pkg::*;
-(
+#(
+    // Derived; do not override.
+    parameter int unsigned LATENCY = CORDIC_ITERS / 2
+) (
     input logic clk_i,
     input logic signed [CORDIC_W-1:0] x_i,
     input logic signed [CORDIC_W-1:0] y_i,
@@ -10,7 +13,6 @@ module pf_cordic
 
   `include "pf_assert.svh"
 
-  // Two iterations per stage, each one carry-propagate add on X and on Y.
   localparam int unsigned ITERS_PER_STAGE = 2;
   localparam int unsigned STAGES = CORDIC_ITERS / ITERS_PER_STAGE;
   localparam int unsigned ATAN_COUNT = 14;
@@ -34,58 +36,84 @@ module pf_cordic
 
   `PF_STATIC_ASSERT(IterationsTable, CORDIC_ITERS == ATAN_COUNT, "arctangent table length")
   `PF_STATIC_ASSERT(IterationsSplit, CORDIC_ITERS % ITERS_PER_STAGE == 0, "iterations per stage")
+  `PF_STATIC_ASSERT(Latency, LATENCY == STAGES, "one register per stage")
 
+  typedef logic signed [CORDIC_W-1:0] coord_t;
   typedef struct packed {
-    logic [CORDIC_W-1:0] x;
-    logic [CORDIC_W-1:0] y;
+    coord_t x;
+    coord_t y;
     phase_t angle;
   } vector_t;
 
-  vector_t stage_q[STAGES+1];
+  vector_t stage_q[STAGES];
 
-  // PRE-ROTATION
-  always_ff @(posedge clk_i) begin
-    if (x_i < 0) begin
-      stage_q[0].x <= -x_i;
-      stage_q[0].y <= -y_i;
-      stage_q[0].angle <= HALF_TURN;
+  // PRE-ROTATION AND FIRST ITERATION
+  // After the pre-rotation X is |x| and Y is +-y, so the first iteration (shift 0) gives
+  // X = |x| + |y| and Y = +-(|y| - |x|). Both are single sums of the inputs with their
+  // signs folded into the operands and carry-ins, which leaves room for the second
+  // iteration in this stage.
+  vector_t first;
+
+  always_comb begin
+    logic   x_negative;
+    logic   y_negative;
+    logic   toward;  // Y >= 0 after the pre-rotation
+    coord_t x_ones;
+    coord_t y_ones;
+    x_negative = x_i < 0;
+    y_negative = y_i < 0;
+    toward = x_negative ? (y_i <= 0) : (y_i >= 0);
+    x_ones = x_i ^ {CORDIC_W{x_negative}};
+    y_ones = y_i ^ {CORDIC_W{y_negative}};
+    first.x = x_ones + y_ones + coord_t'(x_negative) + coord_t'(y_negative);
+    if (toward) begin
+      first.y = y_ones + ~x_ones + coord_t'(y_negative) + coord_t'(!x_negative);
+      first.angle = (x_negative ? HALF_TURN : '0) + ATAN[0];
     end else begin
-      stage_q[0].x <= x_i;
-      stage_q[0].y <= y_i;
-      stage_q[0].angle <= '0;
+      first.y = x_ones + ~y_ones + coord_t'(x_negative) + coord_t'(!y_negative);
+      first.angle = (x_negative ? HALF_TURN : '0) - ATAN[0];
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    stage_q[0] <= pf_iterate_late(first, 1);
   end
 
   // ITERATIONS
-  for (genvar s = 1; s <= STAGES; s++) begin : g_stage
+  for (genvar s = 1; s < STAGES; s++) begin : g_stage
     always_ff @(posedge clk_i) begin
-      vector_t value;
-      value = stage_q[s-1];
-      for (int unsigned n = 0; n < ITERS_PER_STAGE; n++) begin
-        value = pf_iterate(value, (s - 1) * ITERS_PER_STAGE + n);
-      end
-      stage_q[s] <= value;
+      stage_q[s] <= pf_iterate_late(pf_iterate(stage_q[s-1], 2 * s), 2 * s + 1);
     end
   end
 
-  assign angle_o = stage_q[STAGES].angle;
+  assign angle_o = stage_q[STAGES-1].angle;
 
   function automatic vector_t pf_iterate(input vector_t value, input int unsigned i);
-    logic signed [CORDIC_W-1:0] x;
-    logic signed [CORDIC_W-1:0] y;
     vector_t result;
-    x = value.x;
-    y = value.y;
-    if (y >= 0) begin
-      result.x = x + (y >>> i);
-      result.y = y - (x >>> i);
+    if (value.y >= 0) begin
+      result.x = value.x + (value.y >>> i);
+      result.y = value.y - (value.x >>> i);
       result.angle = value.angle + ATAN[i];
     end else begin
-      result.x = x - (y >>> i);
-      result.y = y + (x >>> i);
+      result.x = value.x - (value.y >>> i);
+      result.y = value.y + (value.x >>> i);
       result.angle = value.angle - ATAN[i];
     end
     return result;
+  endfunction
+
+  // The second iteration of a stage forms both directions and lets the sign of Y, the
+  // last bit of the first iteration's add, select at the end.
+  function automatic vector_t pf_iterate_late(input vector_t value, input int unsigned i);
+    vector_t up;
+    vector_t down;
+    up.x = value.x + (value.y >>> i);
+    up.y = value.y - (value.x >>> i);
+    up.angle = value.angle + ATAN[i];
+    down.x = value.x - (value.y >>> i);
+    down.y = value.y + (value.x >>> i);
+    down.angle = value.angle - ATAN[i];
+    return (value.y >= 0) ? up : down;
   endfunction
 
   // CHECKS

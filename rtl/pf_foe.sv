@@ -14,9 +14,9 @@ module pf_foe
   `include "pf_assert.svh"
 
   // Stage of each step, counted in cycles from the input
-  localparam int unsigned SHIFT_AT = 5;  // block statistic registered
-  localparam int unsigned AVG_AT = 6;  // per-context average loop
-  localparam int unsigned CORDIC_LAT = 1 + CORDIC_ITERS / 2;
+  localparam int unsigned SHIFT_AT = 6;  // block statistic summed and shifted
+  localparam int unsigned AVG_AT = 7;  // per-context average loop
+  localparam int unsigned CORDIC_LAT = CORDIC_ITERS / 2;
   localparam int unsigned RAMP_AT = AVG_AT + 1 + CORDIC_LAT;
   localparam int unsigned PHASE_AT = RAMP_AT + 1;  // per-context phase loop
   localparam int unsigned ROTATE_AT = PHASE_AT + 1;
@@ -70,19 +70,29 @@ module pf_foe
   end
 
   // POWERS
-  // The half-turn formats sum w, which takes the place of q in the last product stage.
+  // The squares are rounded a stage after their products. The half-turn formats sum w,
+  // which enters the last rounding stage shifted up so that it comes out unchanged.
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef struct packed {
+    product_t im;
+    product_t re;
+  } cproduct_t;
+  typedef cproduct_t [POLS-1:0][P-1:0] product_block_t;
+
   logic v_wide;
   logic w_wide;
-  logic q_wide;
   logic q_half;
+  logic q_wide;
   sym_block_t v_q;
+  product_block_t w_raw_q;
   sym_block_t w_q;
+  product_block_t q_raw_q;
   sym_block_t q_q;
 
   assign v_wide = pf_wide_v(stage_desc[0].cfg.format);
-  assign w_wide = stage_desc[1].cfg.format == FMT_16QAM;
-  assign q_wide = stage_desc[2].cfg.format == FMT_16QAM;
-  assign q_half = pf_half_turn(stage_desc[2].cfg.format);
+  assign w_wide = stage_desc[2].cfg.format == FMT_16QAM;
+  assign q_half = pf_half_turn(stage_desc[3].cfg.format);
+  assign q_wide = stage_desc[4].cfg.format == FMT_16QAM;
 
   for (genvar o = 0; o < POLS; o++) begin : g_pol
     for (genvar k = 0; k < P; k++) begin : g_lane
@@ -95,23 +105,24 @@ module pf_foe
       end
 
       always_ff @(posedge clk_i) begin
-        v_q[o][k] <= pf_product(y_i[o][k], earlier, 1'b1, v_wide, FOE_V_SHIFT, FOE_V_WIDE_SHIFT);
-        w_q[o][k] <= pf_product(
-            v_q[o][k], v_q[o][k], 1'b0, w_wide, FOE_SQ_SHIFT, FOE_SQ_WIDE_SHIFT
+        v_q[o][k] <= pf_round_cplx(
+            pf_product(y_i[o][k], earlier, 1'b1), v_wide, FOE_V_SHIFT, FOE_V_WIDE_SHIFT
         );
+        w_raw_q[o][k] <= pf_product(v_q[o][k], v_q[o][k], 1'b0);
+        w_q[o][k] <= pf_round_cplx(w_raw_q[o][k], w_wide, FOE_SQ_SHIFT, FOE_SQ_WIDE_SHIFT);
         if (q_half) begin
-          q_q[o][k] <= w_q[o][k];
+          q_raw_q[o][k].re <= PRODUCT_W'(w_q[o][k].re) <<< FOE_SQ_SHIFT;
+          q_raw_q[o][k].im <= PRODUCT_W'(w_q[o][k].im) <<< FOE_SQ_SHIFT;
         end else begin
-          q_q[o][k] <=
-              pf_product(w_q[o][k], w_q[o][k], 1'b0, q_wide, FOE_SQ_SHIFT, FOE_SQ_WIDE_SHIFT);
+          q_raw_q[o][k] <= pf_product(w_q[o][k], w_q[o][k], 1'b0);
         end
+        q_q[o][k] <= pf_round_cplx(q_raw_q[o][k], q_wide, FOE_SQ_SHIFT, FOE_SQ_WIDE_SHIFT);
       end
     end
   end
 
   // BLOCK STATISTIC
   cavg_t [PARTS-1:0] part_q;
-  cavg_t stat_q;
 
   always_ff @(posedge clk_i) begin
     for (int unsigned g = 0; g < PARTS; g++) begin
@@ -127,35 +138,41 @@ module pf_foe
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    cavg_t sum;
-    sum = '0;
-    for (int unsigned g = 0; g < PARTS; g++) begin
-      sum.re = sum.re + part_q[g].re;
-      sum.im = sum.im + part_q[g].im;
-    end
-    stat_q <= sum;
-  end
-
-  // AVERAGE
-  // The shifted statistic and its low bits are formed a stage early, so the loop below
-  // closes with one carry-propagate add.
+  // The statistic leaves this stage already split at alpha, and the loop below gets its
+  // context select, alpha and mask from registers. The loop then holds one carry-propagate
+  // add, with the borrow choosing between two sums at its end.
   logic [ALPHA_W-1:0] shift_alpha;
+  cavg_t stat;
   cavg_t stat_high_q;
   cavg_t stat_low_q;
+  logic [CONTEXTS-1:0] avg_select_q;
+  logic [ALPHA_W-1:0] avg_alpha_q;
+  avg_t avg_mask_q;
 
   assign shift_alpha = stage_desc[SHIFT_AT].cfg.foe_alpha;
 
+  always_comb begin
+    stat = '0;
+    for (int unsigned g = 0; g < PARTS; g++) begin
+      stat.re = stat.re + part_q[g].re;
+      stat.im = stat.im + part_q[g].im;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    stat_high_q.re <= stat_q.re >>> shift_alpha;
-    stat_high_q.im <= stat_q.im >>> shift_alpha;
-    stat_low_q.re  <= stat_q.re & pf_low_mask(shift_alpha);
-    stat_low_q.im  <= stat_q.im & pf_low_mask(shift_alpha);
+    stat_high_q.re <= stat.re >>> shift_alpha;
+    stat_high_q.im <= stat.im >>> shift_alpha;
+    stat_low_q.re  <= stat.re & pf_low_mask(shift_alpha);
+    stat_low_q.im  <= stat.im & pf_low_mask(shift_alpha);
+    avg_alpha_q    <= shift_alpha;
+    avg_mask_q     <= pf_low_mask(shift_alpha);
+    for (int unsigned c = 0; c < CONTEXTS; c++) begin
+      avg_select_q[c] <= !stage_desc[SHIFT_AT].restart && (32'(stage_desc[SHIFT_AT].ctx) == c);
+    end
   end
 
   logic avg_valid;
   logic [CTX_W-1:0] avg_ctx;
-  logic [ALPHA_W-1:0] avg_alpha;
   cavg_t [CONTEXTS-1:0] avg_state_q;
   cavg_t avg_prev;
   cavg_t avg_next;
@@ -163,12 +180,14 @@ module pf_foe
 
   assign avg_valid = stage_desc[AVG_AT].valid;
   assign avg_ctx   = stage_desc[AVG_AT].ctx;
-  assign avg_alpha = stage_desc[AVG_AT].cfg.foe_alpha;
-  assign avg_prev  = stage_desc[AVG_AT].restart ? '0 : avg_state_q[avg_ctx];
 
   always_comb begin
-    avg_next.re = pf_average(avg_prev.re, stat_high_q.re, stat_low_q.re, avg_alpha);
-    avg_next.im = pf_average(avg_prev.im, stat_high_q.im, stat_low_q.im, avg_alpha);
+    avg_prev = '0;
+    for (int unsigned c = 0; c < CONTEXTS; c++) begin
+      avg_prev = avg_prev | (avg_state_q[c] & {$bits(cavg_t) {avg_select_q[c]}});
+    end
+    avg_next.re = pf_average(avg_prev.re, stat_high_q.re, stat_low_q.re, avg_alpha_q, avg_mask_q);
+    avg_next.im = pf_average(avg_prev.im, stat_high_q.im, stat_low_q.im, avg_alpha_q, avg_mask_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -298,26 +317,30 @@ module pf_foe
     return (format == FMT_8QAM) || (format == FMT_16QAM);
   endfunction
 
-  // a * b, or a * conj(b), rounded by one of two shifts and saturated to a symbol
-  function automatic cplx_t pf_product(input cplx_t a, input cplx_t b, input logic conjugate,
-                                       input logic wide, input int unsigned narrow_shift,
-                                       input int unsigned wide_shift);
-    logic signed [PRODUCT_W-1:0] re;
-    logic signed [PRODUCT_W-1:0] im;
-    cplx_t result;
+  // a * b, or a * conj(b), exact
+  function automatic cproduct_t pf_product(input cplx_t a, input cplx_t b, input logic conjugate);
+    cproduct_t result;
     if (conjugate) begin
-      re = PRODUCT_W'(a.re * b.re) + PRODUCT_W'(a.im * b.im);
-      im = PRODUCT_W'(a.im * b.re) - PRODUCT_W'(a.re * b.im);
+      result.re = PRODUCT_W'(a.re * b.re) + PRODUCT_W'(a.im * b.im);
+      result.im = PRODUCT_W'(a.im * b.re) - PRODUCT_W'(a.re * b.im);
     end else begin
-      re = PRODUCT_W'(a.re * b.re) - PRODUCT_W'(a.im * b.im);
-      im = PRODUCT_W'(a.im * b.re) + PRODUCT_W'(a.re * b.im);
+      result.re = PRODUCT_W'(a.re * b.re) - PRODUCT_W'(a.im * b.im);
+      result.im = PRODUCT_W'(a.im * b.re) + PRODUCT_W'(a.re * b.im);
     end
-    result.re = pf_round_sat(re, wide, narrow_shift, wide_shift);
-    result.im = pf_round_sat(im, wide, narrow_shift, wide_shift);
     return result;
   endfunction
 
-  function automatic sym_t pf_round_sat(input logic signed [PRODUCT_W-1:0] value, input logic wide,
+  function automatic cplx_t pf_round_cplx(input cproduct_t value, input logic wide,
+                                          input int unsigned narrow_shift,
+                                          input int unsigned wide_shift);
+    cplx_t result;
+    result.re = pf_round_sat(value.re, wide, narrow_shift, wide_shift);
+    result.im = pf_round_sat(value.im, wide, narrow_shift, wide_shift);
+    return result;
+  endfunction
+
+  // Rounded by one of two shifts and saturated to a symbol
+  function automatic sym_t pf_round_sat(input product_t value, input logic wide,
                                         input int unsigned narrow_shift,
                                         input int unsigned wide_shift);
     logic signed [PRODUCT_W:0] half;
@@ -339,12 +362,17 @@ module pf_foe
   endfunction
 
   // A + ((S - A) >>> alpha) as A - (A >>> alpha) + (S >>> alpha) - borrow, where the
-  // borrow comes from the low alpha bits of S - A. Exact, and one add with a carry-in.
+  // borrow comes from the low alpha bits of S - A. Both sums are formed and the borrow
+  // picks one, so the compare runs beside the add rather than into its carry-in.
   function automatic avg_t pf_average(input avg_t avg, input avg_t stat_high, input avg_t stat_low,
-                                      input logic [ALPHA_W-1:0] alpha);
+                                      input logic [ALPHA_W-1:0] alpha, input avg_t mask);
     logic borrow;
-    borrow = stat_low < (avg & pf_low_mask(alpha));
-    return avg + ~(avg >>> alpha) + stat_high + avg_t'(!borrow);
+    avg_t base;
+    avg_t base_plus;
+    borrow = stat_low < (avg & mask);
+    base = avg + ~(avg >>> alpha) + stat_high;
+    base_plus = avg + ~(avg >>> alpha) + stat_high + avg_t'(1);
+    return borrow ? base : base_plus;
   endfunction
 
   // CHECKS
@@ -356,8 +384,8 @@ module pf_foe
   // The average moves toward the statistic and never past it
   cavg_t stat_check;
 
-  assign stat_check.re = (stat_high_q.re <<< avg_alpha) | stat_low_q.re;
-  assign stat_check.im = (stat_high_q.im <<< avg_alpha) | stat_low_q.im;
+  assign stat_check.re = (stat_high_q.re <<< avg_alpha_q) | stat_low_q.re;
+  assign stat_check.im = (stat_high_q.im <<< avg_alpha_q) | stat_low_q.im;
 
   `PF_ASSERT(AverageBoundedRe, avg_valid |-> pf_between(avg_next.re, avg_prev.re, stat_check.re))
   `PF_ASSERT(AverageBoundedIm, avg_valid |-> pf_between(avg_next.im, avg_prev.im, stat_check.im))
