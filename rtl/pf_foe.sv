@@ -32,6 +32,12 @@ module pf_foe
                     "FOE stages do not add up to LAT_FOE")
   `PF_STATIC_ASSERT(Parts, P % PART_LANES == 0, "partial sums need whole groups of lanes")
 
+  typedef logic signed [FOE_STAT_W-1:0] stat_t;
+  typedef struct packed {
+    stat_t im;
+    stat_t re;
+  } cstat_t;
+
   typedef logic signed [FOE_AVG_W-1:0] avg_t;
   typedef struct packed {
     avg_t im;
@@ -122,32 +128,29 @@ module pf_foe
   end
 
   // BLOCK STATISTIC
-  cavg_t [PARTS-1:0] part_q;
+  cstat_t [PARTS-1:0] part_q;
 
   always_ff @(posedge clk_i) begin
     for (int unsigned g = 0; g < PARTS; g++) begin
-      cavg_t sum;
+      cstat_t sum;
       sum = '0;
       for (int unsigned o = 0; o < POLS; o++) begin
         for (int unsigned k = g * PART_LANES; k < (g + 1) * PART_LANES; k++) begin
-          sum.re = sum.re + FOE_AVG_W'(q_q[o][k].re);
-          sum.im = sum.im + FOE_AVG_W'(q_q[o][k].im);
+          sum.re = sum.re + FOE_STAT_W'(q_q[o][k].re);
+          sum.im = sum.im + FOE_STAT_W'(q_q[o][k].im);
         end
       end
       part_q[g] <= sum;
     end
   end
 
-  // The statistic leaves this stage already split at alpha, and the loop below gets its
-  // context select, alpha and mask from registers. The loop then holds one carry-propagate
-  // add, with the borrow choosing between two sums at its end.
+  // The loop below gets its context select and alpha from registers, so it holds the
+  // variable shift and one three-input add.
   logic [ALPHA_W-1:0] shift_alpha;
-  cavg_t stat;
-  cavg_t stat_high_q;
-  cavg_t stat_low_q;
+  cstat_t stat;
+  cavg_t stat_q;
   logic [CONTEXTS-1:0] avg_select_q;
   logic [ALPHA_W-1:0] avg_alpha_q;
-  avg_t avg_mask_q;
 
   assign shift_alpha = stage_desc[SHIFT_AT].cfg.foe_alpha;
 
@@ -160,23 +163,24 @@ module pf_foe
   end
 
   always_ff @(posedge clk_i) begin
-    stat_high_q.re <= stat.re >>> shift_alpha;
-    stat_high_q.im <= stat.im >>> shift_alpha;
-    stat_low_q.re  <= stat.re & pf_low_mask(shift_alpha);
-    stat_low_q.im  <= stat.im & pf_low_mask(shift_alpha);
-    avg_alpha_q    <= shift_alpha;
-    avg_mask_q     <= pf_low_mask(shift_alpha);
+    stat_q.re   <= FOE_AVG_W'(stat.re);
+    stat_q.im   <= FOE_AVG_W'(stat.im);
+    avg_alpha_q <= shift_alpha;
     for (int unsigned c = 0; c < CONTEXTS; c++) begin
       avg_select_q[c] <= !stage_desc[SHIFT_AT].restart && (32'(stage_desc[SHIFT_AT].ctx) == c);
     end
   end
 
+  // AVERAGE
+  // The state keeps alpha fraction bits, A - (A >>> alpha) + S, so a statistic below
+  // 2**alpha still moves it.
   logic avg_valid;
   logic [CTX_W-1:0] avg_ctx;
   cavg_t [CONTEXTS-1:0] avg_state_q;
   cavg_t avg_prev;
   cavg_t avg_next;
   cavg_t avg_q;
+  logic [ALPHA_W-1:0] mean_alpha_q;
 
   assign avg_valid = stage_desc[AVG_AT].valid;
   assign avg_ctx   = stage_desc[AVG_AT].ctx;
@@ -186,8 +190,8 @@ module pf_foe
     for (int unsigned c = 0; c < CONTEXTS; c++) begin
       avg_prev = avg_prev | (avg_state_q[c] & {$bits(cavg_t) {avg_select_q[c]}});
     end
-    avg_next.re = pf_average(avg_prev.re, stat_high_q.re, stat_low_q.re, avg_alpha_q, avg_mask_q);
-    avg_next.im = pf_average(avg_prev.im, stat_high_q.im, stat_low_q.im, avg_alpha_q, avg_mask_q);
+    avg_next.re = avg_prev.re - (avg_prev.re >>> avg_alpha_q) + stat_q.re;
+    avg_next.im = avg_prev.im - (avg_prev.im >>> avg_alpha_q) + stat_q.im;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -200,17 +204,34 @@ module pf_foe
 
   always_ff @(posedge clk_i) begin
     avg_q <= avg_next;
+    mean_alpha_q <= avg_alpha_q;
   end
 
   // ANGLE
+  // The mean A >>> alpha stays below 2**18, so it fits the CORDIC. A zero mean gives
+  // angle 0, where the CORDIC would return the sum of its table.
+  cavg_t mean;
+  logic mean_zero;
+  logic [CORDIC_LAT-1:0] zero_line_q;
+  phase_t cordic_angle;
   phase_t angle;
+
+  assign mean.re = avg_q.re >>> mean_alpha_q;
+  assign mean.im = avg_q.im >>> mean_alpha_q;
+  assign mean_zero = (mean.re == '0) && (mean.im == '0);
+
+  always_ff @(posedge clk_i) begin
+    zero_line_q <= {zero_line_q[CORDIC_LAT-2:0], mean_zero};
+  end
 
   pf_cordic u_cordic (
       .clk_i  (clk_i),
-      .x_i    (CORDIC_W'(avg_q.re)),
-      .y_i    (CORDIC_W'(avg_q.im)),
-      .angle_o(angle)
+      .x_i    (CORDIC_W'(mean.re)),
+      .y_i    (CORDIC_W'(mean.im)),
+      .angle_o(cordic_angle)
   );
+
+  assign angle = zero_line_q[CORDIC_LAT-1] ? '0 : cordic_angle;
 
   // PHASE RAMP
   phase_t freq;
@@ -357,41 +378,25 @@ module pf_foe
     return SYM_W'(rounded);
   endfunction
 
-  function automatic avg_t pf_low_mask(input logic [ALPHA_W-1:0] alpha);
-    return avg_t'((FOE_AVG_W + 1)'(1) << alpha) - avg_t'(1);
-  endfunction
-
-  // A + ((S - A) >>> alpha) as A - (A >>> alpha) + (S >>> alpha) - borrow, where the
-  // borrow comes from the low alpha bits of S - A. Both sums are formed and the borrow
-  // picks one, so the compare runs beside the add rather than into its carry-in.
-  function automatic avg_t pf_average(input avg_t avg, input avg_t stat_high, input avg_t stat_low,
-                                      input logic [ALPHA_W-1:0] alpha, input avg_t mask);
-    logic borrow;
-    avg_t base;
-    avg_t base_plus;
-    borrow = stat_low < (avg & mask);
-    base = avg + ~(avg >>> alpha) + stat_high;
-    base_plus = avg + ~(avg >>> alpha) + stat_high + avg_t'(1);
-    return borrow ? base : base_plus;
-  endfunction
-
   // CHECKS
   `PF_ASSERT_KNOWN(ValidKnown, desc_i.valid)
   `PF_ASSERT_KNOWN_IF(InputKnown, {desc_i, y_i}, desc_i.valid)
   `PF_ASSERT_NEVER(ContextRange, desc_i.valid && (32'(desc_i.ctx) >= CONTEXTS))
   `PF_ASSERT_KNOWN_IF(OutputKnown, {z_o, phi_o}, desc_o.valid)
 
-  // The average moves toward the statistic and never past it
-  cavg_t stat_check;
+  // The average never leaves its width
+  logic signed [FOE_AVG_W:0] wide_re;
+  logic signed [FOE_AVG_W:0] wide_im;
 
-  assign stat_check.re = (stat_high_q.re <<< avg_alpha_q) | stat_low_q.re;
-  assign stat_check.im = (stat_high_q.im <<< avg_alpha_q) | stat_low_q.im;
+  assign wide_re = (FOE_AVG_W + 1)'(avg_prev.re) - (FOE_AVG_W + 1)'(avg_prev.re >>> avg_alpha_q)
+      + (FOE_AVG_W + 1)'(stat_q.re);
+  assign wide_im = (FOE_AVG_W + 1)'(avg_prev.im) - (FOE_AVG_W + 1)'(avg_prev.im >>> avg_alpha_q)
+      + (FOE_AVG_W + 1)'(stat_q.im);
 
-  `PF_ASSERT(AverageBoundedRe, avg_valid |-> pf_between(avg_next.re, avg_prev.re, stat_check.re))
-  `PF_ASSERT(AverageBoundedIm, avg_valid |-> pf_between(avg_next.im, avg_prev.im, stat_check.im))
-
-  function automatic logic pf_between(input avg_t value, input avg_t from, input avg_t to);
-    return (value >= from && value <= to) || (value <= from && value >= to);
-  endfunction
+  `PF_ASSERT(AverageFitsRe, avg_valid |-> (wide_re == (FOE_AVG_W + 1)'(avg_next.re)))
+  `PF_ASSERT(AverageFitsIm, avg_valid |-> (wide_im == (FOE_AVG_W + 1)'(avg_next.im)))
+  `PF_ASSERT(MeanFitsRe, FOE_AVG_W'($signed(CORDIC_W'(mean.re))) == mean.re)
+  `PF_ASSERT(MeanFitsIm, FOE_AVG_W'($signed(CORDIC_W'(mean.im))) == mean.im)
+  `PF_STATIC_ASSERT(ZeroLine, CORDIC_LAT >= 2, "zero flag line needs two stages")
 
 endmodule

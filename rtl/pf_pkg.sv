@@ -67,7 +67,7 @@ package pf_pkg;
   localparam int unsigned FOE_V_SHIFT = 6;
   localparam int unsigned FOE_SQ_SHIFT = 9;
   localparam int unsigned FOE_STAT_W = 20;
-  localparam int unsigned FOE_AVG_W = 20;
+  localparam int unsigned FOE_AVG_W = 34;  // average with foe_alpha fraction bits
   localparam int unsigned CORDIC_ITERS = 14;
   localparam int unsigned CORDIC_W = 23;
   localparam int unsigned BPS_DIST_SHIFT = 3;

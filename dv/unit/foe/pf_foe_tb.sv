@@ -179,11 +179,17 @@ module pf_foe_tb;
     end
 
     // Average, angle, ramp
-    avg_re[c] = avg_re[c] + ((stat_re - avg_re[c]) >>> desc.cfg.foe_alpha);
-    avg_im[c] = avg_im[c] + ((stat_im - avg_im[c]) >>> desc.cfg.foe_alpha);
+    avg_re[c] = avg_re[c] - (avg_re[c] >>> desc.cfg.foe_alpha) + stat_re;
+    avg_im[c] = avg_im[c] - (avg_im[c] >>> desc.cfg.foe_alpha) + stat_im;
     freq = 0;
     if (desc.cfg.foe_en) begin
-      freq = cordic(avg_re[c], avg_im[c]) >>> (half_turn(desc.cfg.format) ? 1 : 2);
+      longint mean_re;
+      longint mean_im;
+      mean_re = avg_re[c] >>> desc.cfg.foe_alpha;
+      mean_im = avg_im[c] >>> desc.cfg.foe_alpha;
+      if (mean_re != 0 || mean_im != 0) begin
+        freq = cordic(mean_re, mean_im) >>> (half_turn(desc.cfg.format) ? 1 : 2);
+      end
     end
     for (int k = 0; k < P; k++) begin
       longint phi_k;
