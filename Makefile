@@ -78,8 +78,11 @@ lint-macros:
 PF_VERILATOR_FLAGS := --main --exe --timing --assert -Wno-lint -Wno-style -O3 \
   --x-assign unique --x-initial unique --MMD
 PF_RUN_FLAGS = +verilator+seed+$(SEED) +verilator+rand+reset+2 +seed=$(SEED)
+# Coverage counters keep Verilator from splitting some always_comb blocks, and
+# the max build's scheduler lanes then show as a combinational loop. The lint
+# and the synthesis lint, which run without counters, check for real loops.
 ifeq ($(COVERAGE),1)
-PF_VERILATOR_FLAGS += --coverage-line --coverage-user dv/pf_coverage.vlt
+PF_VERILATOR_FLAGS += --coverage-line --coverage-user -Wno-UNOPTFLAT dv/pf_coverage.vlt
 endif
 
 # C++ BUILD
