@@ -40,7 +40,7 @@ def main():
     args = parser.parse_args()
 
     # DATA OF EVERY TEST
-    # A failed test may stop before it writes its data, and is left out.
+    # A test that failed or did not build has no data, and is left out.
     missing, failed = [], []
     lines, branches, covers = {}, {}, {}
     for test in args.tests:
@@ -48,7 +48,7 @@ def main():
         result = Path(args.build) / test / "result"
         if not data.is_file():
             passed = result.is_file() and result.read_text().strip() == "PASS"
-            (missing if passed or not result.is_file() else failed).append(test)
+            (missing if passed else failed).append(test)
             continue
         for fields, count in points(data):
             name = fields.get("f", "")
