@@ -218,18 +218,24 @@ module pf_bps
   end
 
   // SYMBOL DELAY
+  // One delay line per polarization and sub-block. Each is small enough to be built from
+  // flops, so no RAM address net reaches every macro of the block.
   sym_block_t z_late;
 
-  pf_delay_ram #(
-      .WIDTH($bits(sym_block_t)),
-      .LAG  (SYM_LAG)
-  ) u_delay (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .we_i  (stage_desc[0].valid),
-      .data_i(z_i),
-      .data_o(z_late)
-  );
+  for (genvar p = 0; p < POLS; p++) begin : g_delay_pol
+    for (genvar j = 0; j < SUBS; j++) begin : g_delay_sub
+      pf_delay_ram #(
+          .WIDTH($bits(cplx_t) * SUB_LEN),
+          .LAG  (SYM_LAG)
+      ) u_delay (
+          .clk_i (clk_i),
+          .rst_ni(rst_ni),
+          .we_i  (stage_desc[0].valid),
+          .data_i(z_i[p][j*SUB_LEN+:SUB_LEN]),
+          .data_o(z_late[p][j*SUB_LEN+:SUB_LEN])
+      );
+    end
+  end
 
   // DEROTATION
   sym_block_t s;

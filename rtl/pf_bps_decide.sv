@@ -10,8 +10,6 @@ module pf_bps_decide
 
   `include "pf_assert.svh"
 
-  localparam int unsigned MAG_W = SYM_W + 1;
-
   typedef logic signed [DEC_W-1:0] dec_t;
 
   // LEVELS PER AXIS
@@ -24,23 +22,26 @@ module pf_bps_decide
   assign im_zero = (format_i == FMT_BPSK);
 
   // DECISIONS
+  // The value is compared with +-2L and the four signed points are formed beside the
+  // compare, so only a select follows it.
   dec_t level;
+  dec_t level2;
   dec_t level3;
 
   assign level = DEC_W'(level_i);
-  assign level3 = level + (level <<< 1);
+  assign level2 = level <<< 1;
+  assign level3 = level + level2;
 
   assign decision_o.re = pf_nearest(value_i.re, re_four);
   assign decision_o.im = im_zero ? '0 : pf_nearest(value_i.im, im_four);
 
   function automatic dec_t pf_nearest(input sym_t value, input logic four);
-    logic [MAG_W-1:0] magnitude;
     logic outer;
-    dec_t point;
-    magnitude = (value < 0) ? MAG_W'(-$signed(MAG_W'(value))) : MAG_W'(value);
-    outer = four && (magnitude > {1'b0, level_i, 1'b0});
-    point = outer ? level3 : level;
-    return (value >= 0) ? point : -point;
+    outer = four && ((DEC_W'(value) > level2) || (DEC_W'(value) < -level2));
+    if (value >= 0) begin
+      return outer ? level3 : level;
+    end
+    return outer ? -level3 : -level;
   endfunction
 
   // CHECKS
