@@ -108,12 +108,23 @@ block ``n``, even when the context owns every slot. An update written by cycle
 Frequency estimator
 -------------------
 
-``pf_foe`` forms the per-lane products ``v``, ``w`` and ``q`` in three
-stages, sums them over both polarizations and closes the per-context average
-in a single stage. A vectoring CORDIC of two iterations per stage gives the
-angle, and the phase ramp and the per-context phase accumulator follow. The
-derotation reads the FFE outputs from a RAM delay line, so the estimate of a
-block is applied to that same block.
+``pf_foe`` runs in 20 stages. Each product ``v``, ``w`` and ``q`` is a
+complex multiply in one stage, and ``w`` and ``q`` are rounded and saturated
+in the stage after their multiply. Partial sums over both polarizations
+follow, then the block statistic, which leaves its stage already split at
+``foe_alpha``. The per-context average closes in a single stage with one
+carry-propagate add. Its context select, ``foe_alpha`` and low-bit mask come
+from registers, and the borrow of the low bits picks one of two sums at the
+end of the add instead of feeding its carry-in.
+
+The vectoring CORDIC takes seven stages of two iterations. The first stage
+folds the pre-rotation into the first iteration, because after it ``X`` is
+``|x| + |y|`` and ``Y`` is ``+-(|y| - |x|)``, which are single sums of the
+inputs. In every stage the second iteration forms both directions, and the
+sign of ``Y`` from the first iteration selects one at the end. The phase ramp
+and the per-context phase accumulator follow, and the derotation reads the
+FFE outputs from a RAM delay line, so the estimate of a block is applied to
+that same block.
 
 Every format-dependent choice is made from the descriptor of the stage that
 uses it (``desc.cfg.format``):
@@ -147,8 +158,9 @@ uses it (``desc.cfg.format``):
      - ``a >>> 1``
      - ``a >>> 2``
 
-For the half-turn formats the ``q`` register takes ``w`` unchanged, so the
-summing stages are shared by all formats.
+For the half-turn formats the multiply stage of ``q`` passes ``w`` shifted
+up by 9 bits, which the rounding stage returns unchanged, so the summing
+stages are shared by all formats.
 
 Phase search
 ------------
@@ -157,7 +169,7 @@ Phase search
 phases with constant phasors. The half-turn test phases are twice as far
 apart. We do not build them separately, because each one is either a
 quarter-turn test phase or an even one turned by a further quarter turn,
-which only exchanges the unrounded real and imaginary sums and negates one.
+which only exchanges the real and imaginary parts and negates one of them.
 Half-turn test phase ``b`` uses these sources:
 
 .. list-table::
@@ -180,11 +192,26 @@ Half-turn test phase ``b`` uses these sources:
      - ``im``
      - ``-re``
 
-The negation is folded into the rounding add as ``~x + 2^9 + 1``, because
-rounding half up does not commute with negation. The decisions
-(``pf_bps_decide``) take ``3L`` only on the four-level axes, the in-phase
-axis of DP-8-QAM and both axes of DP-16-QAM, and the imaginary decision of
-DP-BPSK is zero.
+A negated part is rounded from its own negated sum, because rounding half up
+does not commute with negation. The rounding constant sits inside every sum,
+so the stage holds one carry-propagate add, a saturation and the format
+select.
+
+The distance stage does not form the decision. The decision has the sign of
+the value, so ``|x - d(x)|`` equals ``||x| - m|``, where ``m`` is ``L``,
+``3L`` (four-level axes above ``2L``) or 0 (the imaginary part of DP-BPSK).
+Each candidate difference is one add of the value's ones' complement with
+its sign as carry-in, and both signs of it are formed side by side. The
+decisions of the adaptation feed (``pf_bps_decide``) take ``3L`` only on the
+four-level axes, the in-phase axis of DP-8-QAM and both axes of DP-16-QAM,
+and the imaginary decision of DP-BPSK is zero.
+
+The symbols wait for the phase estimate in one delay line per polarization
+and sub-block. Each line is small enough to be built from flops, which costs
+about 27,000 registers in the default build. One line across the block maps
+to RAM macros, and its address nets then reach all 34 of them unbuffered.
+Separate pointers per line do not help, because synthesis merges the
+identical pointer registers.
 
 The unwrap keeps ``u - PHASES/2`` modulo ``4*PHASES`` for every format. The
 phase index is that value shifted up by ``log2(256/PHASES)`` for the
