@@ -32,16 +32,17 @@ module pf_bps_decide
   assign level2 = level <<< 1;
   assign level3 = level + level2;
 
-  assign decision_o.re = pf_nearest(value_i.re, re_four);
-  assign decision_o.im = im_zero ? '0 : pf_nearest(value_i.im, im_four);
+  assign decision_o.re = pf_nearest(value_i.re, re_four, level, level2, level3);
+  assign decision_o.im = im_zero ? '0 : pf_nearest(value_i.im, im_four, level, level2, level3);
 
-  function automatic dec_t pf_nearest(input sym_t value, input logic four);
+  function automatic dec_t pf_nearest(input sym_t value, input logic four, input dec_t one,
+                                      input dec_t two, input dec_t three);
     logic outer;
-    outer = four && ((DEC_W'(value) > level2) || (DEC_W'(value) < -level2));
+    outer = four && ((DEC_W'(value) > two) || (DEC_W'(value) < -two));
     if (value >= 0) begin
-      return outer ? level3 : level;
+      return outer ? three : one;
     end
-    return outer ? -level3 : -level;
+    return outer ? -three : -one;
   endfunction
 
   // CHECKS
