@@ -26,16 +26,19 @@ module pf_adapt
   localparam int unsigned ST_MODE = 2;
   localparam int unsigned ST_RADII = 2;
   localparam int unsigned ST_ROTATED = 4;
-  localparam int unsigned ST_ERROR = 5;
-  localparam int unsigned ST_SELECT = 6;
-  localparam int unsigned ST_CONTRIB = 8;
-  localparam int unsigned ST_SUM = 9;
-  localparam int unsigned ST_DELTA = 11;
-  localparam int unsigned ST_UPDATE = 12;
+  localparam int unsigned ST_ERROR = 6;
+  localparam int unsigned ST_SELECT = 7;
+  localparam int unsigned ST_READ = 8;  // gradient bank
+  localparam int unsigned ST_CONTRIB = 9;
+  localparam int unsigned ST_SUM = 10;
+  localparam int unsigned ST_DELTA = 12;
+  localparam int unsigned ST_UPDATE = 13;
   localparam int unsigned UPDATE_AT = AT_PILOT + ST_UPDATE;
-  localparam int unsigned RING_LAT = 5;  // pf_adapt_cma
+  localparam int unsigned RING_LAT = 6;  // pf_adapt_cma
 
   // Both delay lines share one write pointer and read at a fixed distance behind it.
+  // Each read port counts its own pointer, because an address formed from the
+  // write pointer fanned out to every macro tile and missed the clock.
   localparam int unsigned DELAY_DEPTH = 64;
   localparam int unsigned DELAY_AW = $clog2(DELAY_DEPTH);
   localparam int unsigned WINDOW_READ_AT = AT_PILOT + ST_SELECT - 2;
@@ -209,6 +212,8 @@ module pf_adapt
 
   // DELAY LINES
   logic [DELAY_AW-1:0] write_ptr_q;
+  logic [DELAY_AW-1:0] window_read_ptr_q;
+  logic [DELAY_AW-1:0] lane_read_ptr_q;
   windows_t window_in;
   windows_t window_ram;
   windows_t window_q;
@@ -218,9 +223,13 @@ module pf_adapt
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_ptr_q <= '0;
+      write_ptr_q       <= '0;
+      window_read_ptr_q <= DELAY_AW'(DELAY_DEPTH - WINDOW_DELAY);
+      lane_read_ptr_q   <= DELAY_AW'(DELAY_DEPTH - LANE_DELAY);
     end else begin
-      write_ptr_q <= write_ptr_q + 1'b1;
+      write_ptr_q       <= write_ptr_q + 1'b1;
+      window_read_ptr_q <= window_read_ptr_q + 1'b1;
+      lane_read_ptr_q   <= lane_read_ptr_q + 1'b1;
     end
   end
 
@@ -248,7 +257,7 @@ module pf_adapt
       .waddr_i(write_ptr_q),
       .wdata_i(window_in),
       .re_i   (stage_desc[WINDOW_READ_AT-AT_PILOT].valid),
-      .raddr_i(write_ptr_q - DELAY_AW'(WINDOW_DELAY)),
+      .raddr_i(window_read_ptr_q),
       .rdata_o(window_ram)
   );
 
@@ -261,7 +270,7 @@ module pf_adapt
       .waddr_i(write_ptr_q),
       .wdata_i(lane_in),
       .re_i   (1'b1),
-      .raddr_i(write_ptr_q - DELAY_AW'(LANE_DELAY)),
+      .raddr_i(lane_read_ptr_q),
       .rdata_o(lane_ram)
   );
 
@@ -275,6 +284,7 @@ module pf_adapt
   logic signed [POLS-1:0][ADAPT_SYMS-1:0][EPS_W-1:0] eps_im_q;
   logic [POLS-1:0][ADAPT_SYMS-1:0][LUT_W-1:0] theta_index_q;
   cplx_t [POLS-1:0][ADAPT_SYMS-1:0] err_rotated;
+  cplx_t [ST_ERROR:ST_ROTATED+1][POLS-1:0][ADAPT_SYMS-1:0] err_dd_q;
   cplx_t [POLS-1:0][ADAPT_SYMS-1:0] err_dd;
   cplx_t [POLS-1:0][ADAPT_SYMS-1:0] err_ring;
   cplx_t [POLS-1:0][ADAPT_SYMS-1:0] err_q;
@@ -308,8 +318,10 @@ module pf_adapt
   end
 
   always_ff @(posedge clk_i) begin
-    err_dd <= err_rotated;
+    err_dd_q <= {err_dd_q[ST_ERROR-1:ST_ROTATED+1], err_rotated};
   end
+
+  assign err_dd = err_dd_q[ST_ERROR];
 
   for (genvar o = 0; o < POLS; o++) begin : g_ring_pol
     for (genvar s = 0; s < ADAPT_SYMS; s++) begin : g_ring_lane
@@ -388,16 +400,47 @@ module pf_adapt
   end
 
   // ACCUMULATE
-  // The bank is flops, read and written in this one stage, because blocks of
-  // one context can arrive back to back. It needs no reset since the restart
-  // block of every context substitutes zero.
+  // The bank is flops, written in cycle ST_CONTRIB and read one cycle ahead of
+  // it. The block one cycle ahead is still being added when the read happens,
+  // so its sum is forwarded when it belongs to the same context and did not
+  // end a period. That sum closes the loop in one stage. Zero replaces the
+  // read for the restart block and after a period end. The bank needs no
+  // reset since the restart block of every context substitutes zero.
   grad_part_t [CONTEXTS-1:0] acc_re_q;
   grad_part_t [CONTEXTS-1:0] acc_im_q;
+  grad_part_t base_re_q;
+  grad_part_t base_im_q;
+  logic ahead_same;
+  logic [POLS-1:0][POLS-1:0] forward_q;  // one copy per filter, for the fanout
+  logic [CONTEXTS-1:0] acc_write_q;
   total_t [POLS-1:0][POLS-1:0][TAPS-1:0] total_re;
   total_t [POLS-1:0][POLS-1:0][TAPS-1:0] total_im;
   logic acc_overflow;
   grad_part_t sum_re_q;
   grad_part_t sum_im_q;
+
+  assign ahead_same = stage_desc[ST_CONTRIB].valid
+      && (stage_desc[ST_CONTRIB].ctx == stage_desc[ST_READ].ctx);
+
+  always_ff @(posedge clk_i) begin
+    base_re_q <= acc_re_q[stage_desc[ST_READ].ctx];
+    base_im_q <= acc_im_q[stage_desc[ST_READ].ctx];
+    if (stage_desc[ST_READ].restart || (ahead_same && ends_q[ST_CONTRIB])) begin
+      base_re_q <= '0;
+      base_im_q <= '0;
+    end
+    forward_q <= {(POLS * POLS) {ahead_same && !ends_q[ST_CONTRIB] && !stage_desc[ST_READ].restart}};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_write_q <= '0;
+    end else begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        acc_write_q[c] <= stage_desc[ST_READ].valid && (stage_desc[ST_READ].ctx == CTX_W'(c));
+      end
+    end
+  end
 
   always_comb begin
     acc_overflow = 1'b0;
@@ -406,12 +449,8 @@ module pf_adapt
         for (int t = 0; t < TAPS; t++) begin
           total_t base_re;
           total_t base_im;
-          base_re = TOTAL_W'(acc_re_q[stage_desc[ST_CONTRIB].ctx][o][i][t]);
-          base_im = TOTAL_W'(acc_im_q[stage_desc[ST_CONTRIB].ctx][o][i][t]);
-          if (stage_desc[ST_CONTRIB].restart) begin
-            base_re = '0;
-            base_im = '0;
-          end
+          base_re = TOTAL_W'(forward_q[o][i] ? sum_re_q[o][i][t] : base_re_q[o][i][t]);
+          base_im = TOTAL_W'(forward_q[o][i] ? sum_im_q[o][i][t] : base_im_q[o][i][t]);
           total_re[o][i][t] = base_re + TOTAL_W'(contrib_re_q[o][i][t]);
           total_im[o][i][t] = base_im + TOTAL_W'(contrib_im_q[o][i][t]);
           acc_overflow |= total_re[o][i][t][TOTAL_W-1] != total_re[o][i][t][GRAD_W-1];
@@ -423,7 +462,7 @@ module pf_adapt
 
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < CONTEXTS; c++) begin
-      if (stage_desc[ST_CONTRIB].valid && (stage_desc[ST_CONTRIB].ctx == CTX_W'(c))) begin
+      if (acc_write_q[c]) begin
         for (int o = 0; o < POLS; o++) begin
           for (int i = 0; i < POLS; i++) begin
             for (int t = 0; t < TAPS; t++) begin
@@ -576,6 +615,11 @@ module pf_adapt
   `PF_ASSERT_KNOWN_IF(FeedKnown, feed_i, feed_desc_i.valid)
   `PF_ASSERT_KNOWN_IF(WindowKnown, ffe_ext_i, ffe_desc_i.valid)
   `PF_ASSERT_KNOWN_IF(LaneKnown, y_i, y_desc_i.valid)
+  `PF_STATIC_ASSERT(ReadAhead, ST_READ + 1 == ST_CONTRIB, "forwarding covers one cycle only")
+  `PF_ASSERT(WindowPointer, window_read_ptr_q == write_ptr_q - DELAY_AW'(WINDOW_DELAY))
+  `PF_ASSERT(LanePointer, lane_read_ptr_q == write_ptr_q - DELAY_AW'(LANE_DELAY))
+  `PF_ASSERT(OneBankWrite, $onehot0(acc_write_q))
+  `PF_ASSERT(ForwardCopies, forward_q == '0 || forward_q == '1)
   `PF_ASSERT_NEVER(AccumulatorOverflow, stage_desc[ST_CONTRIB].valid && acc_overflow)
   `PF_ASSERT(OneMode, stage_desc[ST_MODE].valid |-> $onehot({cma_q[ST_MODE], rde_q[ST_MODE],
                                                              dd_q[ST_MODE]}))
