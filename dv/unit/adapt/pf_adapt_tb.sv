@@ -490,10 +490,13 @@ module pf_adapt_tb;
       for (int o = 0; o < POLS; o++) begin
         for (int i = 0; i < POLS; i++) begin
           for (int t = 0; t < TAPS; t++) begin
-            if (update.delta[o][i][t] !== head.update.delta[o][i][t]) begin
+            ctap_t seen;
+            ctap_t wanted;
+            seen   = update.delta[o][i][t];
+            wanted = head.update.delta[o][i][t];
+            if (seen !== wanted) begin
               $display("  delta[%0d][%0d][%0d] = (%0d, %0d), expected (%0d, %0d)", o, i, t,
-                       update.delta[o][i][t].re, update.delta[o][i][t].im,
-                       head.update.delta[o][i][t].re, head.update.delta[o][i][t].im);
+                       seen.re, seen.im, wanted.re, wanted.im);
             end
           end
         end
