@@ -209,7 +209,10 @@ FFE output at ``AT_FOE`` and the phase search feed at ``AT_PILOT``. We keep
 only what the adapted lanes need (``TAPS`` input samples per lane and input,
 one output symbol per lane and output) and write it into two RAM delay lines
 that share one write pointer. They are read back so that all three parts of a
-block meet in one pipeline. Its cycles count from ``AT_PILOT``.
+block meet in one pipeline. Its cycles count from ``AT_PILOT``. Each read
+port counts its own pointer in step with the write pointer, because an
+address formed by subtraction fanned out to every macro tile and missed the
+clock.
 
 .. list-table::
    :header-rows: 1
@@ -220,21 +223,21 @@ block meet in one pipeline. Its cycles count from ``AT_PILOT``.
      - block index and period end, ``L*L``
    * - 1
      - period count and mode, ring radii of the block
-   * - 0 to 4
+   * - 0 to 5
      - modulus errors (``pf_adapt_cma``) and decision-directed errors
-       (``pf_rotate`` and one register) side by side
-   * - 5
-     - error of each output chosen by the mode
+       (``pf_rotate`` and two registers) side by side
    * - 6
-     - products with the input windows
+     - error of each output chosen by the mode
    * - 7
-     - sum over the adapted lanes
+     - products with the input windows
    * - 8
-     - accumulate into the context's gradient
-   * - 9, 10
+     - sum over the adapted lanes, gradient bank read
+   * - 9
+     - accumulate into the context's gradient, bank write
+   * - 10, 11
      - step-size shift, rounding and saturation
-   * - 11
-     - orthogonality constraint, update registered at ``t0 + 56``
+   * - 12
+     - orthogonality constraint, update registered at ``t0 + 57``
 
 The period count and the mode flag of each context are flops, read and
 written in cycle 1. The mode is decided there from the count and the block's
@@ -252,14 +255,60 @@ One ``pf_adapt_cma`` per output and adapted lane forms
 Ring ``k`` is taken over ring ``k+1`` when ``2m <= rad(k) + rad(k+1)``, which
 keeps the smaller ring on a tie. Because the radii ascend, the first ``k``
 that passes is the nearest ring. The unit forms the gains against all three
-radii and the two comparisons side by side and registers the chosen gain, so
-the next stage holds only the multiply.
+radii and the two comparisons in one stage and picks the gain in the next.
+The 12 by 20-bit product is split at the middle of the gain into two
+products, which are added in the rounding stage.
 
 The Y error is zero in CMA mode and, for DP-BPSK, in every mode. The same
 condition replaces the Y rows of the update by the constrained copies of the
-X rows in cycle 11. ``mu_cma`` applies in CMA mode and ``mu_dd`` otherwise.
+X rows in cycle 12. ``mu_cma`` applies in CMA mode and ``mu_dd`` otherwise.
 
 The gradient bank holds one set of ``4*TAPS`` complex 30-bit accumulators
-per context in flops, read and written in cycle 8, because blocks of one
-context can arrive back to back. The restart block and the block after a
-period end start from zero.
+per context in flops. Blocks of one context can arrive back to back, so the
+bank is read in cycle 8 and written in cycle 9, and the sum register of
+cycle 9 closes the loop:
+
+- A block of the same context one cycle ahead is still being added when the
+  read happens. Its sum is taken from the sum register instead, or zero when
+  it ended a period.
+- A block two or more cycles ahead has written the bank before the read.
+- The restart block starts from zero whatever was read.
+
+The context select therefore drives the bank read a cycle before the adder,
+and the adder sees only registered inputs and a two-way choice.
+
+Timing of the unit alone is measured with ``make synth-unit UNIT=pf_adapt``
+(default build, ASAP7 slow corner, 425 MHz, before placement). The
+constraints put 40% of the period on every port, so we judge the internal
+paths.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Worst setup slack
+     - Cells
+     - Area (um2)
+   * - before the changes above (DP-QPSK only)
+     - -1,103 ps
+     - 296,445
+     - 50,616
+   * - all four formats, before restructuring
+     - -1,071 ps
+     - 304,741
+     - 52,050
+   * - restructured
+     - -108 ps
+     - 308,763
+     - 53,430
+
+Before restructuring, the RAM read addresses (formed from the write pointer
+and fanned out to every macro tile), the gain and product stages of
+``pf_adapt_cma`` and the context select ahead of the accumulator failed. The
+remaining failures are:
+
+- the phasor register to the products inside ``pf_rotate`` (-108 ps), which
+  is shared with other units,
+- the ``sym_level`` input port into ``L*L`` (-54 ps), which only the port
+  delay of the constraints makes late,
+- one bit of a split product in ``pf_adapt_cma`` (-5 ps).
