@@ -90,7 +90,7 @@ PF_TB_FORMATS := bpsk qpsk 8qam 16qam
 $(foreach f,$(PF_TB_FORMATS),$(eval $(call pf_tb_vectors,slips_formats/$(f),--syms-per-block 8 --blocks 1200 \
   --format $(f) --amplitude $(PF_TB_AMPLITUDE_$(f)) --pilot-period 40 --slips 3001 6000)))
 $(eval $(call pf_tb_vectors,saturation_16qam,--syms-per-block 8 --blocks 800 --format 16qam --pilot-period 40 --saturate))
-$(eval $(call pf_tb_vectors,bpsk_elliptical,--syms-per-block 8 --blocks 1500 --format bpsk --bpsk-elliptical \
+$(eval $(call pf_tb_vectors,bpsk_elliptical,--syms-per-block 8 --blocks 1500 --format bpsk --elliptical \
   --amplitude $(PF_TB_AMPLITUDE_bpsk) --pilot-period 40))
 $(eval $(call pf_tb_vectors,vector_run_example,--syms-per-block 8 --blocks 2000 --format qpsk \
   --pilot-period 64 --snr-db 16 --freq-offset-hz 20e6 --linewidth-hz 100e3 --dgd-ps 10))

@@ -162,7 +162,9 @@ def generate(args):
     window = slice(start, start + SPS * count)
     rx = filter_pair(field + noise, taps)[:, window]
     noise_rx = filter_pair(noise, taps)[:, window]
-    step = -1 if fmt in ("bpsk", "8qam") else 1j  # the format's symmetry angle
+    # A 90-degree step in every format. The half-turn formats see it as a step to
+    # the edge of their search range, which leaves them right or a half turn off.
+    step = 1j
     for slip in args.slips:
         rx[:, SPS * slip:] *= step
         noise_rx[:, SPS * slip:] *= step
@@ -267,7 +269,7 @@ def add_arguments(p):
                    help="turns per second of the Stokes vector about a random axis")
     p.add_argument("--pilot-period", type=int, default=0, help="0 (off) or 40..256 symbols")
     p.add_argument("--pilot-offset", type=int, default=0)
-    p.add_argument("--slips", type=int, nargs="*", default=[], help="symbols where a +90 degree step (half turn for bpsk and 8qam) starts")
+    p.add_argument("--slips", type=int, nargs="*", default=[], help="symbols where a +90 degree step starts")
     p.add_argument("--pol-swap", action="store_true")
     p.add_argument("--elliptical", action="store_true",
                    help="send x = (a + jb)/sqrt(2), y = (ja + b)/sqrt(2) from the two streams a, b")
