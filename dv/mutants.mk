@@ -3,7 +3,7 @@
 # row names, except the rows of MUTANT_SKIPPED_UNITS. MUTANT_UNITS=... runs
 # the rows of those units alone. Each row is built in build/mutants/<id>/ from
 # its own copy of rtl/ with the flags of its test's model.
-MUTANT_SKIPPED_UNITS ?= pf_pilot
+MUTANT_SKIPPED_UNITS ?=
 MUTANT_UNITS         ?=
 MUTANT_DIR           := $(BUILD_DIR)/mutants
 MUTANT_TIMEOUT       ?= $(PF_TEST_TIMEOUT)
