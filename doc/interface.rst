@@ -242,8 +242,10 @@ Per-context state and restart
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each context carries a generation. The global reset, a soft reset and a
-commit that changes ``format``, ``groups``, ``pilot_period`` or ``upd_log2``
-start a new generation. The first block issued in a new generation is the
+commit that changes ``format``, ``groups``, ``pilot_period``, ``upd_log2`` or
+``foe_alpha`` start a new generation. A new ``foe_alpha`` restarts because the
+frequency average holds ``foe_alpha`` fraction bits, so its mean would leave
+the CORDIC's range after a large decrease. The first block issued in a new generation is the
 restart block (TUSER restart bit set). Every stage starts the restart block
 from the initial state listed with that stage. Tap updates formed from older
 generations are discarded. ``n``, the block index, is the block's sequence

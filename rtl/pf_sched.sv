@@ -421,7 +421,8 @@ module pf_sched
       restart_change[c] = (shadow_q[c].format != cfg_q[c].format) ||
           (shadow_q[c].groups != cfg_q[c].groups) ||
           (shadow_q[c].pilot_period != cfg_q[c].pilot_period) ||
-          (shadow_q[c].upd_log2 != cfg_q[c].upd_log2);
+          (shadow_q[c].upd_log2 != cfg_q[c].upd_log2) ||
+          (shadow_q[c].foe_alpha != cfg_q[c].foe_alpha);
     end
   end
 
