@@ -116,30 +116,6 @@ Consecutive blocks of one context can be issued in consecutive cycles, so
 every read-modify-write of this state closes in one stage, and the stage
 before it receives the result of the block one cycle ahead by forwarding.
 
-Frequency estimator
--------------------
-
-``pf_foe`` runs in 20 stages. Each product ``v``, ``w`` and ``q`` is a
-complex multiply in one stage, and ``w`` and ``q`` are rounded and saturated
-in the stage after their multiply. Partial sums over both polarizations
-follow, then the block statistic, which leaves its stage already split at
-``foe_alpha``. The per-context average closes in a single stage with one
-carry-propagate add. Its context select, ``foe_alpha`` and low-bit mask come
-from registers, and the borrow of the low bits picks one of two sums at the
-end of the add instead of feeding its carry-in.
-
-The vectoring CORDIC takes seven stages of two iterations. The first stage
-folds the pre-rotation into the first iteration, because after it ``X`` is
-``|x| + |y|`` and ``Y`` is ``+-(|y| - |x|)``, which are single sums of the
-inputs. In every stage the second iteration forms both directions, and the
-sign of ``Y`` from the first iteration selects one at the end. The phase ramp
-and the per-context phase accumulator follow, and the derotation reads the
-FFE outputs from a RAM delay line, so the estimate of a block is applied to
-that same block.
-
-Every format-dependent choice is made from the descriptor of the stage that
-uses it (``desc.cfg.format``):
-
 .. list-table::
    :header-rows: 1
 
@@ -180,6 +156,34 @@ tags before its target, issued at ``t0 + 64`` or later, copies them at
 ``t0 + 65``. The unit testbench issues one context at distances 1 to 5 with
 updates and restarts at each, and the formal harness keeps the four-cycle
 margin between an update write and its target's issue.
+
+Frequency estimator
+-------------------
+
+``pf_foe`` runs in 20 stages. Each product ``v``, ``w`` and ``q`` is a
+complex multiply in one stage, and ``w`` and ``q`` are rounded and saturated
+in the stage after their multiply. Partial sums over both polarizations
+follow, then the block statistic. The per-context average keeps
+``foe_alpha`` fraction bits on 34 bits and closes in a single stage with the
+variable shift and one three-input add. Its context select and ``foe_alpha``
+come from registers. The mean (the average shifted down by ``foe_alpha``)
+feeds the CORDIC, and a zero mean forces the angle to 0 through a flag that
+travels beside the CORDIC stages.
+
+The vectoring CORDIC takes seven stages of two iterations. The first stage
+folds the pre-rotation into the first iteration, because after it ``X`` is
+``|x| + |y|`` and ``Y`` is ``+-(|y| - |x|)``, which are single sums of the
+inputs. In every stage the second iteration forms both directions, and the
+sign of ``Y`` from the first iteration selects one at the end. The phase ramp
+and the per-context phase accumulator follow, and the derotation reads the
+FFE outputs from a RAM delay line, so the estimate of a block is applied to
+that same block.
+
+Every format-dependent choice is made from the descriptor of the stage that
+uses it (``desc.cfg.format``):
+
+.. list-table::
+   :header-rows: 1
 
    * - Stage
      - DP-BPSK
@@ -428,19 +432,6 @@ Demapper
 
 ``pf_demap`` has four stages and no per-context state.
 
-Adaptation
-----------
-
-``pf_adapt`` sees each block three times: the FFE input at ``AT_FFE``, the
-FFE output at ``AT_FOE`` and the phase search feed at ``AT_PILOT``. We keep
-only what the adapted lanes need (``TAPS`` input samples per lane and input,
-one output symbol per lane and output) and write it into two RAM delay lines
-that share one write pointer. They are read back so that all three parts of a
-block meet in one pipeline. Its cycles count from ``AT_PILOT``. Each read
-port counts its own pointer in step with the write pointer, because an
-address formed by subtraction fanned out to every macro tile and missed the
-clock.
-
 .. list-table::
    :header-rows: 1
 
@@ -459,6 +450,22 @@ clock.
 
 A block holds at most two pilot lanes, so output slot ``j`` takes lane ``j``,
 ``j+1`` or ``j+2``.
+
+Adaptation
+----------
+
+``pf_adapt`` sees each block three times: the FFE input at ``AT_FFE``, the
+FFE output at ``AT_FOE`` and the phase search feed at ``AT_PILOT``. We keep
+only what the adapted lanes need (``TAPS`` input samples per lane and input,
+one output symbol per lane and output) and write it into two RAM delay lines
+that share one write pointer. They are read back so that all three parts of a
+block meet in one pipeline. Its cycles count from ``AT_PILOT``. Each read
+port counts its own pointer in step with the write pointer, because an
+address formed by subtraction fanned out to every macro tile and missed the
+clock.
+
+.. list-table::
+   :header-rows: 1
 
    * - Cycle
      - Work
@@ -520,38 +527,3 @@ cycle 9 closes the loop:
 The context select therefore drives the bank read a cycle before the adder,
 and the adder sees only registered inputs and a two-way choice.
 
-Timing of the unit alone is measured with ``make synth-unit UNIT=pf_adapt``
-(default build, ASAP7 slow corner, 425 MHz, before placement). The
-constraints put 40% of the period on every port, so we judge the internal
-paths.
-
-.. list-table::
-   :header-rows: 1
-
-   * - RTL
-     - Worst setup slack
-     - Cells
-     - Area (um2)
-   * - before the changes above (DP-QPSK only)
-     - -1,103 ps
-     - 296,445
-     - 50,616
-   * - all four formats, before restructuring
-     - -1,071 ps
-     - 304,741
-     - 52,050
-   * - restructured
-     - -108 ps
-     - 308,763
-     - 53,430
-
-Before restructuring, the RAM read addresses (formed from the write pointer
-and fanned out to every macro tile), the gain and product stages of
-``pf_adapt_cma`` and the context select ahead of the accumulator failed. The
-remaining failures are:
-
-- the phasor register to the products inside ``pf_rotate`` (-108 ps), which
-  is shared with other units,
-- the ``sym_level`` input port into ``L*L`` (-54 ps), which only the port
-  delay of the constraints makes late,
-- one bit of a split product in ``pf_adapt_cma`` (-5 ps).
