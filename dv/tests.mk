@@ -46,15 +46,16 @@ $(eval $(call pf_tb_vectors,commit_keep_format_mid_frame,--blocks 500 --pilot-pe
 $(eval $(call pf_tb_vectors,pilot_90,--blocks 300 --pilot-period 90 --freq-offset-hz 50e6 --dgd-ps 10))
 $(eval $(call pf_tb_vectors,pilot_100,--blocks 300 --pilot-period 100 --freq-offset-hz 50e6 --dgd-ps 10))
 $(eval $(call pf_tb_vectors,pol_swap,--syms-per-block 8 --blocks 1200 --pilot-period 40 --pol-swap --freq-offset-hz 20e6))
-$(eval $(call pf_tb_vectors,accuracy,--blocks 8000 --pilot-period 40 --snr-db 12 --freq-offset-hz 50e6 --linewidth-hz 100e3 --dgd-ps 10))
+$(eval $(call pf_tb_vectors,accuracy_qpsk,--blocks 8000 --pilot-period 40 --snr-db 12 --freq-offset-hz 50e6 --linewidth-hz 100e3 --dgd-ps 10))
 
 $(eval $(call pf_tb_test,share_4,share_4,rtl/pf_build_default.f))
 $(eval $(call pf_tb_test,share_4_min,share_4,rtl/pf_build_min.f))
 $(eval $(call pf_tb_test,share_4_max,share_4,rtl/pf_build_max.f))
 $(eval $(call pf_tb_test,share_16,share_16,rtl/pf_build_default.f))
 $(eval $(call pf_tb_test,share_32,share_32,rtl/pf_build_default.f))
-$(foreach t,pilots_off pilot_40 pilot_90 pilot_100 pilot_256 slips saturation commit_keep_format_mid_frame accuracy,\
+$(foreach t,pilots_off pilot_40 pilot_90 pilot_100 pilot_256 slips saturation commit_keep_format_mid_frame,\
   $(eval $(call pf_tb_test,$(t),$(t),rtl/pf_build_default.f,$(call PF_TB_VECTORS,$(t)),$(call PF_TB_VECTOR_FILE,$(t)))))
+$(eval $(call pf_tb_test,accuracy_qpsk,accuracy,rtl/pf_build_default.f,$(call PF_TB_VECTORS,accuracy_qpsk),$(call PF_TB_VECTOR_FILE,accuracy_qpsk)))
 $(foreach t,backpressure_random backpressure_long global_reset_mid_traffic soft_reset_mid_traffic \
   restart_commit llr_4bit llr_5bit multi_context_isolation apb_unmapped,\
   $(eval $(call pf_tb_test,$(t),$(t),rtl/pf_build_default.f)))
@@ -130,5 +131,16 @@ pf_model_selftest: $(wildcard dv/model/*.cpp dv/model/*.h)
 	else echo FAIL > $(BUILD_DIR)/pf_model_selftest/result; cat $(BUILD_DIR)/pf_model_selftest/run.log; exit 1; fi
 
 # LONG RUNS
-# "make accuracy" sends about 10^6 bits through the engine. It is not part of
-# "make test".
+# None of these is part of "make test". "make accuracy" runs the accuracy target:
+# the engine on the DP-16-QAM reference channel, bit-exact against the model over
+# about 1.1 million bits, and the comparison of the bit-exact model with the
+# floating-point model on the same vectors (accuracy-model in dv/py/tests.mk).
+# accuracy_qpsk is the DP-QPSK run of about 10^6 bits.
+$(eval $(call pf_tb_vectors,accuracy_16qam,--format 16qam --blocks 5500 --pilot-period 64 --snr-db 14.2 \
+  --dgd-ps 50 --linewidth-hz 5e5 --level-adc 20 --seed 1))
+$(eval $(call pf_tb_test,accuracy_16qam,vector_run,rtl/pf_build_default.f,$(call PF_TB_VECTORS,accuracy_16qam) \
+  +format=3 +groups=4 +period=64 +sym_level=128 +cma_radius=845 +rde=0 +llr_scale=16 +llr_width4=0 \
+  +upd_log2=4 +mu_cma=7 +mu_dd=4 +cma_periods=16 +foe_alpha=10 +cycles=2000000,$(call PF_TB_VECTOR_FILE,accuracy_16qam)))
+
+.PHONY: accuracy
+accuracy: accuracy_16qam accuracy-model
