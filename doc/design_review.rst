@@ -66,14 +66,18 @@ yet, and the known-issues list in the README carries it.
      - ``D = 8*groups`` blocks, so every share sees 64 cycles of delay, and
        ``U`` at least ``D/PENDING``.
      - ``share_4``, ``share_16``, ``share_32`` (bit-exact loop timing),
-       ``reacquire_budget``; the 100 kHz tracking run is not yet covered
+       ``reacquire_budget``, ``update_delay_corner``; ``make channel-ranges``
+       runs 100 kHz SOP rotation on 4 and 32 slots in the bit-exact and
+       floating-point models (DP-16-QAM at 100 kHz fails, see the README)
    * - R6
      - CMA leaves an arbitrary phase between the outputs, and one common
        phase search leaves 16-QAM decisions 22.5 degrees off.
      - high
      - Phase search, unwrap, slip correction and the decision-directed error
        are per polarization.
-     - not yet covered (16-QAM is not built)
+     - ``make accuracy-model`` (DP-16-QAM, 50 ps DGD, bit-exact model
+       within the bounds of the floating-point model), ``formats_shares``,
+       ``slips_formats``
    * - R7
      - A one-position pilot hunt takes more than 2^16 symbols below 1%
        pilot overhead.
@@ -87,8 +91,9 @@ yet, and the known-issues list in the README carries it.
        bits.
      - medium
      - Codes without a zero level, so the sign is always the hard decision.
-     - ``llr_4bit``, ``llr_5bit`` (bit-exact); the BER bound is not yet
-       measured
+     - ``llr_4bit``, ``llr_5bit`` (bit-exact); ``make accuracy-model``
+       measures the BER bound with the 5-bit code, the 4-bit code is not
+       measured against it
    * - R9
      - The cell estimate was far too low, and the FFE alone passes 40,000
        cells at every tested size.
@@ -112,10 +117,9 @@ yet, and the known-issues list in the README carries it.
        (``x = (a + jb)/sqrt(2)``, ``y = (ja + b)/sqrt(2)``) has constant
        modulus on both outputs, so CMA never separates the streams.
      - high
-     - The orthogonality constraint stays on in decision-directed mode for
-       DP-BPSK. DP-BPSK is not built yet, so the rule is in the
-       specification and the case is in the test plan.
-     - not yet covered (DP-BPSK is not built)
+     - The orthogonality constraint stays on in every mode for DP-BPSK.
+     - ``bpsk_elliptical`` (the streams separate and the bits after lock
+       are error-free, bit-exact against the model)
    * - S3
      - A context commits to zero groups while its sink is stalled. It then
        owns no egress cycle and its queued blocks never leave.

@@ -190,16 +190,32 @@ Mutants
 -------
 
 ``dv/mutants.rst`` holds the 30 planted faults and the test meant to catch
-each. ``make mutants`` runs the rows of the units in ``MUTANT_UNITS``.
+each. ``make mutants`` builds each row from its test's cached objects and runs
+that test alone. CI runs every row.
 
-Planned tests
--------------
+Coverage
+--------
 
-These cases have no test yet, because the feature is not built or the run
-does not exist. Each is in the known-issues list of the README.
+Every test model is built with Verilator line, branch and user coverage.
+``make coverage`` runs the tests and writes the RTL figures to
+``build/coverage/summary.txt``. Testbench code is left out of the count
+(``dv/pf_coverage.vlt``), and no RTL line is excluded. A test that fails
+leaves no data and is named in the summary. No cover points are declared yet,
+so the report shows 0 of 0 for them.
 
-- ``sop_100khz_4`` and ``sop_100khz_32``: polarization rotation at 100 kHz on
-  a 4-slot and on a 32-slot context, BER within the accuracy bound.
-- ``accuracy_16qam``: DP-16-QAM at 6.8 GBd, 500 kHz linewidth and 50 ps DGD at
-  the SNR where the floating-point model gives a BER near 2e-2, over 10^6
-  bits, with the 5-bit and the 4-bit code.
+Long runs
+---------
+
+These runs are not part of ``make test`` and are run by name.
+
+- ``make accuracy``: the DP-16-QAM reference channel (6.8 GBd, 500 kHz
+  linewidth, 50 ps DGD, the SNR where the floating-point model gives a BER
+  of 2e-2) through the engine, bit-exact against the model over about 1.1
+  million bits (``accuracy_16qam``), and the comparison of the bit-exact and
+  floating-point models on the same vectors (``accuracy-model``). Only the
+  5-bit code is measured.
+- ``make accuracy_qpsk``: DP-QPSK over about 10^6 bits through the engine.
+- ``make channel-ranges``: DP-QPSK and DP-16-QAM at 10 and 50 ps DGD with
+  10 and 100 kHz SOP rotation on 4 and 32 slots, in the bit-exact and
+  floating-point models. The engine runs the same vectors only through
+  ``vector_run`` by hand.
