@@ -3,7 +3,9 @@ Design review
 
 The plan was reviewed before any RTL was written, by reviewers who had no
 part in it and who worked concrete cases through it. A second reading of the
-plan and the requirements found five more cases. Each finding below gives the
+plan and the requirements found five more cases. The changes that built every format and
+pipelined the units for 425 MHz got the same kind of reading, which found
+case V1. Each finding below gives the
 failing case, its severity, what was changed and the test or run that now
 covers it. "Not yet covered" means no test in ``make test`` exercises the case
 yet, and the known-issues list in the README carries it.
@@ -145,3 +147,13 @@ yet, and the known-issues list in the README carries it.
        one aligned row and reads two adjacent rows, so no period from 40 to
        256 makes two accesses meet in one row.
      - ``pilot_40``, ``pilot_90``, ``pilot_100``, ``pilot_256``
+   * - V1
+     - A commit lowers ``foe_alpha`` from 9 to 1 on a DP-QPSK context whose
+       average has settled at 16,777,216. The next mean is 4,210,688, past the
+       23-bit CORDIC input, so the angle comes out as a half turn and the
+       block is derotated by 45 degrees per symbol too far.
+     - medium
+     - A change of ``foe_alpha`` is a restarting change, so the average
+       starts from zero with its new fraction bits. An assertion in the
+       frequency estimator checks that the mean fits the CORDIC.
+     - not yet covered by a directed test; the assertion runs in every test
