@@ -181,11 +181,14 @@ module pf_pilot
     end
   end
 
-  // The table needs no reset. A run is full only after LOCK_HITS hits in a
-  // row, whatever the entry held before, so the update saturates on >= to
-  // stay exact from an unreset entry above LOCK_HITS.
-  always_ff @(posedge clk_i) begin
-    if (desc_i.valid && pilots_in) begin
+  // A run is full only after LOCK_HITS hits in a row, whatever the entry held
+  // before, so the update saturates on >= and a restart needs no clear. The
+  // table is still reset, because a run counted up from an unknown entry would
+  // stay unknown in a four-state simulation and hide the lock.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_q <= '0;
+    end else if (desc_i.valid && pilots_in) begin
       table_q[desc_i.ctx][frame.write_row] <= written;
     end
   end
