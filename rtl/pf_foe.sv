@@ -395,8 +395,17 @@ module pf_foe
 
   `PF_ASSERT(AverageFitsRe, avg_valid |-> (wide_re == (FOE_AVG_W + 1)'(avg_next.re)))
   `PF_ASSERT(AverageFitsIm, avg_valid |-> (wide_im == (FOE_AVG_W + 1)'(avg_next.im)))
-  `PF_ASSERT(MeanFitsRe, FOE_AVG_W'($signed(CORDIC_W'(mean.re))) == mean.re)
-  `PF_ASSERT(MeanFitsIm, FOE_AVG_W'($signed(CORDIC_W'(mean.im))) == mean.im)
+  // The mean's bits above the CORDIC width are copies of its sign
+  logic mean_valid;
+
+  assign mean_valid = stage_desc[AVG_AT+1].valid;
+
+  `PF_ASSERT(MeanFitsRe, mean_valid |-> pf_fits(mean.re[FOE_AVG_W-1:CORDIC_W-1]))
+  `PF_ASSERT(MeanFitsIm, mean_valid |-> pf_fits(mean.im[FOE_AVG_W-1:CORDIC_W-1]))
+
+  function automatic logic pf_fits(input logic [FOE_AVG_W-1:CORDIC_W-1] high);
+    return (high == '0) || (high == '1);
+  endfunction
   `PF_STATIC_ASSERT(ZeroLine, CORDIC_LAT >= 2, "zero flag line needs two stages")
 
 endmodule
