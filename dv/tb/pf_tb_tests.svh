@@ -931,7 +931,8 @@ endtask
 // run beside it. The frame position printed is that of the restart block's first symbol.
 task automatic test_format_reconfig();
   int formats[4] = FORMAT_ORDER;
-  int period = 200;  // not a multiple of the block, so restart positions vary
+  // Odd, so a restart at a block boundary meets a frame start only once in 255 blocks
+  int period = 255;
   if (CONTEXTS < 8) $fatal(1, "pf_tb: %s needs eight contexts", test_name);
   for (int c = 1; c < 8; c++) begin
     cfg_t cfg = cfg_format(c % 4, 1, (c % 3 == 0) ? 0 : (c % 3 == 1 ? 40 : 256));
