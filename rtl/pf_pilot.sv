@@ -187,7 +187,11 @@ module pf_pilot
   // stay unknown in a four-state simulation and hide the lock.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      table_q <= '0;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        for (int row = 0; row < ROWS; row++) begin
+          table_q[c][row] <= '0;
+        end
+      end
     end else if (desc_i.valid && pilots_in) begin
       table_q[desc_i.ctx][frame.write_row] <= written;
     end
