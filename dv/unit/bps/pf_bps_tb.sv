@@ -242,6 +242,7 @@ module pf_bps_tb;
         z[p][k].re = SYM_W'(sat12(round_away(x * $cos(angle) - y * $sin(angle))));
         z[p][k].im = SYM_W'(sat12(round_away(x * $sin(angle) + y * $cos(angle))));
         if (kind == 2) z[p][k] = cplx_t'(rand32());
+        if (kind == 3) z[p][k] = '0;
       end
     end
     ctx_angle[c] += 0.002 * real'(P) + 0.05 * (uniform() - 0.5);
@@ -319,7 +320,9 @@ module pf_bps_tb;
         desc_in.cfg.format = ctx_format[c];
         desc_in.cfg.sym_level = LEVEL_W'(ctx_level[c]);
         desc_in.cfg.foe_alpha = ALPHA_W'(rand32());
+        // Kind 3 is a silent block, whose decisions sit exactly on zero
         kind = ((rand32() % 20) == 0) ? 2 : ((rand32() % 4) == 0) ? 1 : 0;
+        if ((rand32() % 32) == 0) kind = 3;
         make_block(c, kind);
         format_blocks[ctx_format[c]]++;
         expect_q.push_back(reference(desc_in, z, phi));
