@@ -113,11 +113,14 @@ $(eval $(call pf_tb_test,vector_run_example,vector_run,rtl/pf_build_min.f,$(call
   +format=1 +groups=2 +period=64 +sym_level=128 +cma_radius=128 +rde=0 +llr_scale=16 +llr_width4=0 \
   +cma_periods=16,$(call PF_TB_VECTOR_FILE,vector_run_example)))
 
-# These need the formats other than DP-QPSK, which are not built yet.
 PF_TB_FORMAT_TESTS := formats_shares formats_shares_min formats_shares_max slips_formats saturation_16qam bpsk_elliptical format_reconfig \
   multi_context_isolation_formats update_delay_corner commit_share_format_stalled format_registers
 TESTS += $(PF_TB_FORMAT_TESTS) vector_run_example
-KNOWN_FAIL += $(PF_TB_FORMAT_TESTS)
+
+# Known failures, each listed with its reason in the README: DP-16-QAM keeps bit
+# errors after lock on the testbench's channels, and DP-16-QAM in radius-directed
+# mode loses its lock. Every one of them is bit-exact against the model.
+KNOWN_FAIL += formats_shares formats_shares_min formats_shares_max slips_formats update_delay_corner format_reconfig
 
 # MODEL SELF-CHECK
 .PHONY: pf_model_selftest
