@@ -103,7 +103,9 @@ Each figure names the target that measured it. Nothing else is claimed.
 | line and branch coverage of the RTL, as Verilator counts them, 54 of 60 tests | 97.0% / 94.1% | `make coverage` |
 | formal proofs, min build | 4 properties: 2 proved, 2 bounded at depths 14 and 13 | `make formal` |
 | planted faults | see the last line of the run | `make mutants` |
-| worst setup slack at 425 MHz before placement, ASAP7 slow corner | per unit in the table below | `make synth-unit UNIT=...` |
+| synthesis, default build, ASAP7 slow corner | 2,852,719 cells, 429,354 um2 | `make synth` |
+| worst setup slack of the whole engine at 425 MHz before placement | -478 ps (not met), FFE output register to the first product of the frequency estimator | `make synth` |
+| worst setup slack of each unit alone | table below | `make synth-unit UNIT=...` |
 
 Synthesis of each unit alone, default build, with buffer trees on nets of four
 or more register pins. The constraints put 40% of the period on every port
@@ -130,9 +132,12 @@ of the unit, so a path from a unit input is later than inside the engine.
   estimator's CORDIC (two iterations per stage, about -390 ps) and its
   squaring products (about -190 ps), and the phasor-to-product stage of the
   shared `pf_rotate` (about -50 to -200 ps). The FFE, phase search, pilot and
-  demapper figures come from unit input ports. The whole default build was
-  not timed with the buffer-tree setting, and no timing has been run after
-  placement.
+  demapper figures come from unit input ports. In the whole engine the worst
+  path (-478 ps) runs from the FFE output register into the frequency
+  estimator's first product and its format-dependent rounding, which share
+  one stage. The whole-engine figure was measured before the hunt table got
+  its reset, which adds flops but no logic depth. No timing has been run
+  after placement.
 - Top-level tests that fail and stay in the suite as known failures, all
   bit-exact against the model, so the engine matches the specification and
   the misses are in the algorithm or its settings:
