@@ -2,6 +2,7 @@
 
 module pf_bps_tb;
   import pf_pkg::*;
+  import pf_unit_ref_pkg::*;
 
   localparam int Blocks = 1500;
   localparam int Ring = 32;
@@ -10,7 +11,6 @@ module pf_bps_tb;
   localparam int Subs = (P >= Sub) ? P / Sub : 1;
   localparam int SubLen = P / Subs;
   localparam int Stride = P / ADAPT_SYMS;
-  localparam real Pi = 3.14159265358979323846;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -37,60 +37,7 @@ module pf_bps_tb;
       .feed_o(feed)
   );
 
-  // RANDOM NUMBERS
-  logic [31:0] rng_state = 32'h5eed_0b95;
-
-  function automatic logic [31:0] rand32();
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 17);
-    rng_state = rng_state ^ (rng_state << 5);
-    return rng_state;
-  endfunction
-
-  function automatic real uniform();
-    return real'(rand32() % 32'd1000000) / 1000000.0;
-  endfunction
-
-  // PHASOR TABLE
-  longint cos_t[1024];
-  longint sin_t[1024];
-
-  function automatic longint round_away(input real x);
-    return (x >= 0.0) ? longint'($floor(x + 0.5)) : -longint'($floor(-x + 0.5));
-  endfunction
-
-  initial begin
-    for (int m = 0; m < 1024; m++) begin
-      cos_t[m] = round_away(1024.0 * $cos(2.0 * Pi * real'(m) / 1024.0));
-      sin_t[m] = round_away(1024.0 * $sin(2.0 * Pi * real'(m) / 1024.0));
-    end
-  end
-
   // REFERENCE
-  typedef struct {
-    longint re;
-    longint im;
-  } value_t;
-
-  function automatic longint sat12(input longint x);
-    if (x > 2047) return 2047;
-    if (x < -2048) return -2048;
-    return x;
-  endfunction
-
-  function automatic longint modulo(input longint x, input longint m);
-    longint r;
-    r = x % m;
-    return (r < 0) ? r + m : r;
-  endfunction
-
-  function automatic value_t derot(input value_t v, input longint m);
-    value_t result;
-    result.re = sat12((v.re * cos_t[m] + v.im * sin_t[m] + 512) >>> 10);
-    result.im = sat12((v.im * cos_t[m] - v.re * sin_t[m] + 512) >>> 10);
-    return result;
-  endfunction
-
   function automatic longint nearest(input longint x, input longint level, input bit four);
     longint magnitude;
     magnitude = (four && ((x < 0 ? -x : x) > 2 * level)) ? 3 * level : level;
@@ -112,10 +59,6 @@ module pf_bps_tb;
 
   function automatic longint distance(input value_t r, input value_t d);
     return capped(r.re - d.re) ** 2 + capped(r.im - d.im) ** 2;
-  endfunction
-
-  function automatic bit half_turn(input pf_format_e format);
-    return format == FMT_BPSK || format == FMT_8QAM;
   endfunction
 
   // Per-context state of the reference
@@ -215,14 +158,6 @@ module pf_bps_tb;
   real        ctx_angle    [CONTEXTS];
   bit         ctx_started  [CONTEXTS];
   int         format_blocks[       4];
-
-  function automatic longint point(input bit four, input int level);
-    logic [31:0] bits;
-    longint magnitude;
-    bits = rand32();
-    magnitude = (four && bits[0]) ? 3 * level : level;
-    return bits[1] ? magnitude : -magnitude;
-  endfunction
 
   // Noisy points of the context's format under a drifting phase, or raw random values
   task automatic make_block(input int c, input int kind);
