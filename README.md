@@ -102,7 +102,9 @@ Each figure names the target that measured it. Nothing else is claimed.
 | isolation, 8 contexts at 4 slots, one sink stalled 20,000 cycles | the other seven bit-identical to the model, DP-QPSK and mixed formats | `make multi_context_isolation multi_context_isolation_formats` |
 | line and branch coverage of the RTL, as Verilator counts them, 54 of 60 tests | 97.0% / 94.1% | `make coverage` |
 | formal proofs, min build | 4 properties: 2 proved, 2 bounded at depths 14 and 13 | `make formal` |
-| planted faults | see the last line of the run | `make mutants` |
+| planted faults, 30 rows | 29 killed, 1 waived as equivalent (m12) | `make mutants` |
+| reacquisition after format commits mid pilot frame, 4-slot context beside seven others | 2,624 symbols (DP-QPSK to DP-16-QAM), 4,640 symbols (DP-16-QAM to DP-BPSK) | `make format_reconfig` |
+| CI on this 8-core machine | lint, test and elab 407 s, mutants and formal 189 s | `.ci/run` |
 | synthesis, default build, ASAP7 slow corner | 2,852,719 cells, 429,354 um2 | `make synth` |
 | worst setup slack of the whole engine at 425 MHz before placement | -478 ps (not met), FFE output register to the first product of the frequency estimator | `make synth` |
 | worst setup slack of each unit alone | table below | `make synth-unit UNIT=...` |
@@ -151,9 +153,9 @@ of the unit, so a path from a unit input is later than inside the engine.
     The radius-directed error is as large as the CMA error, and `mu_dd` set
     for decision-directed mode is then too large a step. The floating-point
     model shows the same.
-  - `format_reconfig`: failed in its last run because a restart met a frame
-    start, which the test refuses. The pilot period of the test is now odd,
-    and the test has not been run since.
+  - `format_reconfig`: after the second commit DP-BPSK keeps 2 bit errors
+    after lock, and the test stops there, so the commit to DP-8-QAM is not
+    reached. The first two relocks are within 2^16 symbols.
 - `make channel-ranges`: DP-16-QAM at 4 slots cannot follow 100 kHz SOP
   rotation in either model, and at 32 slots and 50 ps DGD the bit-exact
   model loses lock at 100 kHz where the floating-point model holds. These
