@@ -1,4 +1,4 @@
-// Reference arithmetic shared by the unit benches of the frequency estimator and the phase search.
+// Random numbers and reference arithmetic shared by the unit benches.
 package pf_unit_ref_pkg;
   import pf_pkg::*;
 
@@ -17,6 +17,14 @@ package pf_unit_ref_pkg;
     rng_state = rng_state ^ (rng_state >> 17);
     rng_state = rng_state ^ (rng_state << 5);
     return rng_state;
+  endfunction
+
+  function automatic void seed_random(input logic [31:0] seed);
+    rng_state = (seed == '0) ? 32'h1 : seed;
+  endfunction
+
+  function automatic int rand_range(input int low, input int high);
+    return low + int'(rand32() % 32'(high - low + 1));
   endfunction
 
   function automatic real uniform();

@@ -2,6 +2,7 @@
 
 module pf_adapt_tb;
   import pf_pkg::*;
+  import pf_unit_ref_pkg::*;
 
   localparam int RandomBlocks = 2400;
   localparam int MaxDistance = 20;
@@ -48,20 +49,6 @@ module pf_adapt_tb;
       .dd_mode_o  (past_cma)
   );
 
-  // RANDOM NUMBERS
-  logic [31:0] rng_state = 32'h2545_f491;
-
-  function automatic logic [31:0] rand32();
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 17);
-    rng_state = rng_state ^ (rng_state << 5);
-    return rng_state;
-  endfunction
-
-  function automatic int pick(input int low, input int high);
-    return low + int'(rand32() % 32'(high - low + 1));
-  endfunction
-
   // ARITHMETIC OF THE SPECIFICATION
   function automatic longint rnd(input longint x, input int n);
     if (n == 0) return x;
@@ -74,14 +61,6 @@ module pf_adapt_tb;
     if (x > high) return high;
     if (x < -high - 1) return -high - 1;
     return x;
-  endfunction
-
-  longint cos_t[1024];
-  longint sin_t[1024];
-
-  function automatic longint round_away(input real x);
-    if (x >= 0.0) return longint'($floor(x + 0.5));
-    return -longint'($floor(-x + 0.5));
   endfunction
 
   function automatic longint ring_radius(input int ring, input longint level);
@@ -145,8 +124,8 @@ module pf_adapt_tb;
     eps_re = longint'(d.re) - longint'(s.re);
     eps_im = longint'(d.im) - longint'(s.im);
     index = int'(theta >> 6);
-    re = sat(rnd(eps_re * cos_t[index] - eps_im * sin_t[index], 10), 12);
-    im = sat(rnd(eps_im * cos_t[index] + eps_re * sin_t[index], 10), 12);
+    re = sat(rnd(eps_re * cos_t(index) - eps_im * sin_t(index), 10), 12);
+    im = sat(rnd(eps_im * cos_t(index) + eps_re * sin_t(index), 10), 12);
   endtask
 
   // Nearest point per component; the magnitude is 3L above 2L on 4-level axes
@@ -227,34 +206,34 @@ module pf_adapt_tb;
     for (int entry = 0; entry < 3; entry++) begin
       radii[entry] = ring_radius(ring_number(cfg.format, entry), level);
     end
-    kind = pick(0, 9);
-    if (kind < 3) return symbol_at((radii[0] + radii[1] + pick(-1, 1)) / 2);
-    if (kind < 6) return symbol_at((radii[1] + radii[2] + pick(-1, 1)) / 2);
-    if (kind < 8) return symbol_at(radii[pick(0, 2)] + pick(-3, 3));
+    kind = rand_range(0, 9);
+    if (kind < 3) return symbol_at((radii[0] + radii[1] + rand_range(-1, 1)) / 2);
+    if (kind < 6) return symbol_at((radii[1] + radii[2] + rand_range(-1, 1)) / 2);
+    if (kind < 8) return symbol_at(radii[rand_range(0, 2)] + rand_range(-3, 3));
     return cplx_t'(rand32());
   endfunction
 
   task automatic new_settings(inout pf_cfg_t cfg);
-    cfg.mu_cma = MU_W'(pick(0, 6));
-    cfg.mu_dd = MU_W'(pick(0, 6));
+    cfg.mu_cma = MU_W'(rand_range(0, 6));
+    cfg.mu_dd = MU_W'(rand_range(0, 6));
     cfg.rde = rand32() % 2 == 0;
     cfg.adapt_en = rand32() % 8 != 0;
-    cfg.cma_periods = CMA_PERIODS_W'(pick(0, 3));
-    cfg.cma_radius = RADIUS_W'((rand32() % 8 == 0) ? rand32() : 32'(pick(0, 2000)));
-    cfg.sym_level = LEVEL_W'((rand32() % 8 == 0) ? rand32() : 32'(pick(1, 300)));
+    cfg.cma_periods = CMA_PERIODS_W'(rand_range(0, 3));
+    cfg.cma_radius = RADIUS_W'((rand32() % 8 == 0) ? rand32() : 32'(rand_range(0, 2000)));
+    cfg.sym_level = LEVEL_W'((rand32() % 8 == 0) ? rand32() : 32'(rand_range(1, 300)));
   endtask
 
   task automatic new_generation(input int ctx);
     pf_cfg_t cfg;
     cfg = CFG_RESET;
     cfg.format = pf_format_e'(rand32() % 4);
-    cfg.upd_log2 = UPD_LOG2_W'(pick(0, 3));
-    cfg.groups = SHARE_W'(pick(1, 8));
+    cfg.upd_log2 = UPD_LOG2_W'(rand_range(0, 3));
+    cfg.groups = SHARE_W'(rand_range(1, 8));
     cfg.delay = DELAY_W'(8 * int'(cfg.groups));
     new_settings(cfg);
     context_state[ctx].cfg = cfg;
     context_state[ctx].gen = (context_state[ctx].gen + 1) % (1 << GEN_W);
-    context_state[ctx].seq = (context_state[ctx].seq + pick(1, 5)) % (1 << SEQ_W);
+    context_state[ctx].seq = (context_state[ctx].seq + rand_range(1, 5)) % (1 << SEQ_W);
     context_state[ctx].restart_seq = context_state[ctx].seq;
     context_state[ctx].periods = 0;
     for (int o = 0; o < POLS; o++) begin
@@ -443,18 +422,18 @@ module pf_adapt_tb;
     cycle = 0;
     for (int c = 0; c < MaxCycles + Lead; c++) desc_at[c] = '0;
     for (int b = 0; b < RandomBlocks; b++) begin
-      if (rand32() % 4 != 0) issue_block(cycle, pick(0, CONTEXTS - 1));
+      if (rand32() % 4 != 0) issue_block(cycle, rand_range(0, CONTEXTS - 1));
       cycle++;
     end
     end_phase(cycle);
     for (int distance = 1; distance <= MaxDistance; distance++) begin
       int focus;
-      focus = pick(0, CONTEXTS - 1);
+      focus = rand_range(0, CONTEXTS - 1);
       for (int r = 0; r < DistanceRepeats; r++) begin
         issue_block(cycle, focus);
         cycle++;
         for (int gap = 1; gap < distance; gap++) begin
-          if (rand32() % 3 != 0) issue_block(cycle, (focus + pick(1, CONTEXTS - 1)) % CONTEXTS);
+          if (rand32() % 3 != 0) issue_block(cycle, (focus + rand_range(1, CONTEXTS - 1)) % CONTEXTS);
           cycle++;
         end
       end
@@ -519,10 +498,7 @@ module pf_adapt_tb;
   endtask
 
   initial begin
-    for (int m = 0; m < 1024; m++) begin
-      cos_t[m] = round_away(1024.0 * $cos(2.0 * 3.14159265358979323846 * real'(m) / 1024.0));
-      sin_t[m] = round_away(1024.0 * $sin(2.0 * 3.14159265358979323846 * real'(m) / 1024.0));
-    end
+    seed_random(32'h2545_f491);
     for (int c = 0; c < CONTEXTS; c++) begin
       context_state[c].started = 1'b0;
       context_state[c].gen = 0;

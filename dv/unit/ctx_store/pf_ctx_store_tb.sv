@@ -4,6 +4,7 @@
 
 module pf_ctx_store_tb;
   import pf_pkg::*;
+  import pf_unit_ref_pkg::*;
 
   localparam int MaxCycles = 24000;
   localparam int MaxUpdates = 4096;
@@ -39,21 +40,6 @@ module pf_ctx_store_tb;
       .ext_o   (ext),
       .taps_o  (taps)
   );
-
-  // RANDOM NUMBERS
-  // A private generator keeps runs identical across simulators.
-  logic [31:0] rng_state = 32'h1234_5678;
-
-  function automatic logic [31:0] rand32();
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 17);
-    rng_state = rng_state ^ (rng_state << 5);
-    return rng_state;
-  endfunction
-
-  function automatic int rand_range(input int low, input int high);
-    return low + int'(rand32() % 32'(high - low + 1));
-  endfunction
 
   // SCHEDULE
   int cycles;
@@ -539,8 +525,8 @@ module pf_ctx_store_tb;
 
   initial begin
     int seed;
-    if ($value$plusargs("seed=%d", seed)) rng_state = 32'h1234_5678 ^ (32'(seed) * 32'h9E37_79B9);
-    if (rng_state == '0) rng_state = 32'h1;
+    seed_random(32'h1234_5678);
+    if ($value$plusargs("seed=%d", seed)) seed_random(32'h1234_5678 ^ (32'(seed) * 32'h9E37_79B9));
     plan_schedule();
     plan_updates();
     count_restart_cases();

@@ -2,6 +2,7 @@
 
 module pf_demap_tb;
   import pf_pkg::*;
+  import pf_unit_ref_pkg::*;
 
   localparam int Blocks = 3000;
   localparam int Ring = 16;
@@ -35,20 +36,6 @@ module pf_demap_tb;
       .count_o     (count_out),
       .lock_o      (lock_out)
   );
-
-  // RANDOM NUMBERS
-  logic [31:0] rng_state = 32'hd0e5_1a7e;
-
-  function automatic logic [31:0] rand32();
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 17);
-    rng_state = rng_state ^ (rng_state << 5);
-    return rng_state;
-  endfunction
-
-  function automatic int rand_range(input int low, input int high);
-    return low + int'(rand32() % 32'(high - low + 1));
-  endfunction
 
   // REFERENCE
   // "Formats and soft decisions" and "LLR codes", packed as the egress
@@ -260,6 +247,7 @@ module pf_demap_tb;
   endtask
 
   initial begin
+    seed_random(32'hd0e5_1a7e);
     desc_in = '0;
     w_in = '0;
     mask_in = '0;

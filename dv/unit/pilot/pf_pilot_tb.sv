@@ -2,6 +2,7 @@
 
 module pf_pilot_tb;
   import pf_pkg::*;
+  import pf_unit_ref_pkg::*;
 
   localparam int Cycles = (P >= 32) ? 26000 : 30000;
   localparam int Ring = 16;
@@ -47,20 +48,6 @@ module pf_pilot_tb;
       .slip_o         (slip_event)
   );
 
-  // RANDOM NUMBERS
-  logic [31:0] rng_state = 32'h5eed_0b17;
-
-  function automatic logic [31:0] rand32();
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 17);
-    rng_state = rng_state ^ (rng_state << 5);
-    return rng_state;
-  endfunction
-
-  function automatic int rand_range(input int low, input int high);
-    return low + int'(rand32() % 32'(high - low + 1));
-  endfunction
-
   function automatic cplx_t random_point();
     logic [31:0] r;
     r = rand32();
@@ -86,10 +73,6 @@ module pf_pilot_tb;
   int ref_acquired[CONTEXTS];
   int ref_lost[CONTEXTS];
   int ref_slips[CONTEXTS];
-
-  function automatic bit half_turn(input pf_format_e format);
-    return format == FMT_BPSK || format == FMT_8QAM;
-  endfunction
 
   function automatic int sec(input cplx_t z, input pf_format_e format);
     if (half_turn(format)) return (z.re < 0) ? 2 : 0;
@@ -414,6 +397,7 @@ module pf_pilot_tb;
   int was_slips[CONTEXTS];
 
   initial begin
+    seed_random(32'h5eed_0b17);
     desc_in = '0;
     s_in = '0;
     for (int r = 0; r < Ring; r++) expect_desc[r] = '0;
