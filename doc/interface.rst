@@ -67,7 +67,9 @@ parameters of the same names must match them. ``CTX_W`` is
 Ports
 -----
 
-There is one clock and one reset. The APB port runs on the core clock.
+There is one clock and one reset. The APB port runs on the core clock. Every
+output port is driven from flops, so no output depends on an input in the
+same cycle.
 
 .. list-table::
    :header-rows: 1
@@ -143,7 +145,7 @@ There is one clock and one reset. The APB port runs on the core clock.
    * - ``prdata_o``
      - out
      - 32
-     - read data
+     - read data in the access phase of a read, zero otherwise
    * - ``pready_o``
      - out
      - 1
@@ -151,7 +153,7 @@ There is one clock and one reset. The APB port runs on the core clock.
    * - ``pslverr_o``
      - out
      - 1
-     - access to an unmapped address
+     - access phase to an unmapped address
    * - ``irq_o``
      - out
      - 1

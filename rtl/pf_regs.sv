@@ -160,6 +160,7 @@ module pf_regs
   logic [  CONTEXTS-1:0] ctx_sel_q;
   logic [    WORD_W-1:0] word_q;
   logic                  error_q;
+  logic                  read_q;
   logic [APB_DATA_W-1:0] write_mask;
 
   assign setup = psel_i && !penable_i;
@@ -189,8 +190,15 @@ module pf_regs
       global_sel_q <= global_hit;
       ctx_sel_q    <= ctx_sel_d;
       word_q       <= word_d;
-      error_q      <= !global_hit && !ctx_hit;
     end
+  end
+
+  // The output flags load every cycle, so one idle cycle in reset makes them
+  // known. They are high only in the cycle after a setup phase, which keeps
+  // every input port off the paths to PRDATA and PSLVERR.
+  always_ff @(posedge clk_i) begin
+    error_q <= setup && !global_hit && !ctx_hit;
+    read_q  <= setup && !pwrite_i;
   end
 
   for (genvar b = 0; b < APB_STRB_W; b++) begin : g_mask
@@ -473,8 +481,8 @@ module pf_regs
   // PREADY follows the synchronized reset directly so that the first cycle
   // after its release already completes an access.
   assign pready_o  = rst_ni;
-  assign pslverr_o = access && error_q;
-  assign prdata_o  = (access && !pwrite_i) ? rdata : '0;
+  assign pslverr_o = error_q;
+  assign prdata_o  = read_q ? rdata : '0;
   assign irq_o     = (|irq_pending) || (global_status_q && global_mask_q);
 
   logic unused_pprot;
@@ -495,6 +503,7 @@ module pf_regs
   `PF_ASSERT_KNOWN_IF(apb_control_known_a, {penable_i, pwrite_i, paddr_i}, psel_i)
   `PF_ASSERT_KNOWN_IF(apb_wdata_known_a, {pwdata_i, pstrb_i}, write)
   `PF_ASSERT_NEVER(pslverr_idle_a, pslverr_o && !access)
+  `PF_ASSERT_NEVER(prdata_idle_a, (prdata_o != '0) && !(access && !pwrite_i))
   `PF_ASSERT_NEVER(decode_overlap_a, access && global_sel_q && (ctx_sel_q != '0))
   `PF_ASSERT(ctx_sel_onehot_a, access |-> $onehot0(ctx_sel_q))
   `PF_ASSERT_KNOWN(irq_known_a, irq_o)
