@@ -99,12 +99,16 @@ its budget exactly, padding with registers where it is faster.
      - 51
      - descriptor, LLR fields, count, lock
    * - tap update written (``UPDATE_DEADLINE``)
-     - at most 60
+     - at most 92
      - ``pf_update_t``
 
-Block ``n + D`` of a context is issued at least ``32*R = 64`` cycles after
+Block ``n + D`` of a context is issued at least ``32*R = 96`` cycles after
 block ``n``, even when the context owns every slot. An update written by cycle
-``t0 + 60`` is therefore in the pending store before its target is issued.
+``t0 + 92`` is therefore in the pending store before its target is issued.
+``R`` is the smallest number of rounds that covers the latency from the tap
+read to the finished update (about 70 cycles with the frequency estimator and
+the rotator pipelined for 425 MHz). ``UPDATE_DEADLINE`` leaves the four
+cycles that the store needs between the write and the target's issue.
 
 Context store
 -------------
@@ -151,11 +155,25 @@ needs no forwarding. Pushes that land after a block copied its tags can only
 target later blocks, so the copy never misses the block's own update.
 
 Updates from ``pf_adapt`` are registered once before the push. An update
-written by ``t0 + 60`` is therefore pushed in cycle ``t0 + 61`` and is in the
-tags before its target, issued at ``t0 + 64`` or later, copies them at
-``t0 + 65``. The unit testbench issues one context at distances 1 to 5 with
-updates and restarts at each, and the formal harness keeps the four-cycle
-margin between an update write and its target's issue.
+written by ``t0 + 92`` is therefore pushed in cycle ``t0 + 93`` and is in the
+tags before its target, issued at ``t0 + 96`` or later, copies them at
+``t0 + 97``. A static check in the store ties this margin to
+``UPDATE_DEADLINE`` and ``R``.
+
+The pending deltas of all contexts share one RAM of ``CONTEXTS * PENDING``
+entries, addressed by context and slot. Each context's slots form a ring
+with a read and a write pointer of ``log2(PENDING)`` bits and a valid bit per
+slot. Updates are pushed in the order of their sources, so targets increase
+around the ring from the read pointer, and the head is the only entry a
+block can match. With ``U * PENDING >= D`` at most ``PENDING`` formed updates
+wait, and a push into a valid slot is an assertion failure, as is a due
+update that is missing when its target is checked.
+
+The unit testbench issues one context at distances 1 to 5 with updates and
+restarts at each, writes updates from 4 to 95 cycles ahead of their targets,
+and fills all eight slots of a 5-group context at its shortest legal period
+(``U`` = 8, ``D`` = 60). The formal harness keeps the four-cycle margin
+between an update write and its target's issue.
 
 Frequency estimator
 -------------------

@@ -65,7 +65,7 @@ yet, and the known-issues list in the README carries it.
      - One update delay for every share leaves a 4-slot context with no
        phase margin at 100 kHz polarization tracking.
      - high
-     - ``D = 8*groups`` blocks, so every share sees 64 cycles of delay, and
+     - ``D = 12*groups`` blocks, so every share sees 96 cycles of delay, and
        ``U`` at least ``D/PENDING``.
      - ``share_4``, ``share_16``, ``share_32`` (bit-exact loop timing),
        ``reacquire_budget``, ``update_delay_corner``; ``make channel-ranges``

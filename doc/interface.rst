@@ -47,11 +47,11 @@ Parameters
      - fixed
      - egress queue blocks per context
    * - ``PENDING``
-     - 4
+     - 8
      - fixed
      - tap updates waiting per context
    * - ``R``
-     - 2
+     - 3
      - fixed
      - rounds of update delay
    * - ``S``
@@ -272,13 +272,15 @@ generator must place symbol centers on even samples.
 Tap updates
 ~~~~~~~~~~~
 
-The update delay is ``D = 4*R*groups = 8*groups`` blocks, fixed per
-generation. An update period is ``U = 2^upd_log2`` blocks. When block ``n``
+The update delay is ``D = 4*R*groups = 12*groups`` blocks (12 to 96), fixed
+per generation. An update period is ``U = 2^upd_log2`` blocks. When block ``n``
 ends a period (``(n+1) mod U = 0``) and ``adapt_en`` is set, an update is
 formed from the gradient accumulated over the period and is added to the
 stored taps exactly when block ``n + D`` is issued, before that block is
 filtered: ``H = sat(H + delta, 22)`` component by component. A commit is
-legal only if ``U * PENDING >= D``.
+legal only if ``U * PENDING >= D``, so the shortest period is 2 blocks at one
+group and 16 blocks at six to eight groups, and the reset value
+``upd_log2`` = 4 is legal at every share.
 
 The adapted symbols of a block are ``k_s = s*P/S``, ``s`` = 0 to ``S-1``. For
 each, and each output ``o``, an error ``e_o`` (12-bit complex) is formed and
@@ -889,7 +891,7 @@ under their masks.
 
 Legal values for a commit: any format, ``groups`` up to
 8, ``pilot_period`` 0 or 40 to 256, ``upd_log2`` up to 6, and
-``2^upd_log2 * PENDING >= 8*groups``. The reset values give a QPSK context
+``2^upd_log2 * PENDING >= 12*groups``. The reset values give a QPSK context
 without groups.
 
 Concurrent requests

@@ -105,7 +105,7 @@ are bound into every top-level run.
    * - ``multi_context_isolation_formats``
      - the isolation test with the eight contexts in four formats
    * - ``update_delay_corner``
-     - one context on 32 slots with ``U = 16`` and ``D = 64`` in every format,
+     - one context on 32 slots with ``U = 16`` and ``D = 96`` in every format,
        decision-directed and radius-directed
    * - ``commit_share_format_stalled``
      - one commit changes share and format while the context's queue is full
@@ -157,9 +157,12 @@ Unit benches
 
 Only the context store and the FFE have benches of their own
 (``dv/unit``). The store bench checks taps and tails cycle by cycle against
-its own model for every update-to-issue distance from 4 to 40 cycles, one
-context back to back at ``D = 64``, A/B and A-gap-B-A patterns, restarts with
-updates in flight and every ``D`` from 8 to 64.
+its own model for every update-to-issue distance from 4 to 95 cycles, one
+context back to back at ``D = 96``, A/B and A-gap-B-A patterns, restarts with
+updates in flight and every ``D`` from 12 to 96. A 5-group context at its
+shortest legal period (``U = 8``, ``D = 60``) with early writes fills all
+``PENDING`` slots, and the bench fails unless that and the 96-cycle spacing
+from a source block to its target are reached.
 
 Formal proofs
 -------------

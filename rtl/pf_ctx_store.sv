@@ -31,6 +31,8 @@ module pf_ctx_store
   `PF_STATIC_ASSERT(g_pend_aw, PendAw == CTX_W + PtrW, "pending address is {ctx, slot}")
   `PF_STATIC_ASSERT(g_tail_fits, TAIL <= SAMPLES, "tail longer than a block")
   `PF_STATIC_ASSERT(g_latency, LAT_STORE == 4 && LAT_INGRESS == 2, "stage plan assumes 4 and 2")
+  `PF_STATIC_ASSERT(g_update_margin, UPDATE_DEADLINE + 1 < ROUND_SLOTS * UPDATE_ROUNDS + 1,
+                    "registered update pushed after its target copies the tags")
 
   function automatic ctap_t sat_add(input ctap_t base, input ctap_t delta);
     logic signed [TAP_STORE_W:0] sum_re;
@@ -53,9 +55,9 @@ module pf_ctx_store
 
   // UPDATE REGISTER
   // Updates are registered before the push to keep the adaptation unit's
-  // output off the pending-tag decode. Every update is at least four cycles
-  // ahead of its target's issue, so the extra cycle still lands it before the
-  // target reads its tags.
+  // output off the pending-tag decode. An update is written by t0 + 92 and its
+  // target issues at t0 + 96 at the earliest, so the push at t0 + 93 still
+  // lands before the target copies the tags at t0 + 97.
   logic       upd_valid_q;
   pf_update_t upd_body_q;
   pf_update_t upd;
@@ -80,26 +82,26 @@ module pf_ctx_store
   // TAG STAGE (t0 + 1)
   // The pending tags of the block's context are copied out here. The pop is
   // decided one stage later, from this copy.
-  logic                                            tag_valid_q;
-  body_t                                           tag_body_q;
-  logic     [CONTEXTS-1:0]                         tag_sel_q;  // context, one-hot
-  pf_desc_t                                        tag;
+  logic tag_valid_q;
+  body_t tag_body_q;
+  logic [CONTEXTS-1:0] tag_sel_q;  // context, one-hot
+  pf_desc_t tag;
 
-  logic     [CONTEXTS-1:0][PENDING-1:0]            pend_valid_q;
-  logic     [CONTEXTS-1:0][PENDING-1:0]            pend_valid_d;
-  logic     [CONTEXTS-1:0][PENDING-1:0][SEQ_W-1:0] pend_target_q;
-  logic     [CONTEXTS-1:0][PENDING-1:0][GEN_W-1:0] pend_gen_q;
-  ptr_t     [CONTEXTS-1:0]                         rd_ptr_q;
-  ptr_t     [CONTEXTS-1:0]                         rd_ptr_d;
-  ptr_t     [CONTEXTS-1:0]                         wr_ptr_q;
-  ptr_t     [CONTEXTS-1:0]                         wr_ptr_d;
-  logic     [CONTEXTS-1:0][  GEN_W-1:0]            ctx_gen_q;  // generation last seen at the check stage
-  logic     [CONTEXTS-1:0][  GEN_W-1:0]            ctx_gen_d;
+  logic [CONTEXTS-1:0][PENDING-1:0] pend_valid_q;
+  logic [CONTEXTS-1:0][PENDING-1:0] pend_valid_d;
+  logic [CONTEXTS-1:0][PENDING-1:0][SEQ_W-1:0] pend_target_q;
+  logic [CONTEXTS-1:0][PENDING-1:0][GEN_W-1:0] pend_gen_q;
+  ptr_t [CONTEXTS-1:0] rd_ptr_q;
+  ptr_t [CONTEXTS-1:0] rd_ptr_d;
+  ptr_t [CONTEXTS-1:0] wr_ptr_q;
+  ptr_t [CONTEXTS-1:0] wr_ptr_d;
+  logic [CONTEXTS-1:0][GEN_W-1:0] ctx_gen_q;  // generation last seen at the check stage
+  logic [CONTEXTS-1:0][GEN_W-1:0] ctx_gen_d;
 
-  logic     [ PENDING-1:0]                         snap_valid;
-  logic     [ PENDING-1:0][SEQ_W-1:0]              snap_target;
-  logic     [ PENDING-1:0][GEN_W-1:0]              snap_gen;
-  ptr_t                                            snap_rd_ptr;
+  logic [PENDING-1:0] snap_valid;
+  logic [PENDING-1:0][SEQ_W-1:0] snap_target;
+  logic [PENDING-1:0][GEN_W-1:0] snap_gen;
+  ptr_t snap_rd_ptr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -128,9 +130,9 @@ module pf_ctx_store
     snap_rd_ptr = '0;
     for (int c = 0; c < CONTEXTS; c++) begin
       if (tag_sel_q[c]) begin
-        snap_valid  |= pend_valid_q[c];
+        snap_valid |= pend_valid_q[c];
         snap_target |= pend_target_q[c];
-        snap_gen    |= pend_gen_q[c];
+        snap_gen |= pend_gen_q[c];
         snap_rd_ptr |= rd_ptr_q[c];
       end
     end
@@ -141,33 +143,33 @@ module pf_ctx_store
   // was taken a cycle ago, so the pop or flush of the block just ahead of
   // this one, if it has the same context, is forwarded into it. Pushes since
   // the copy target later blocks and cannot match.
-  logic                                   check_valid_q;
-  body_t                                  check_body_q;
-  logic       [CONTEXTS-1:0]              check_sel_q;
-  pf_desc_t                               check;
-  logic       [ PENDING-1:0]              snap_valid_q;
-  logic       [ PENDING-1:0][SEQ_W-1:0]   snap_target_q;
-  logic       [ PENDING-1:0][GEN_W-1:0]   snap_gen_q;
-  ptr_t                                   snap_rd_ptr_q;
+  logic                               check_valid_q;
+  body_t                              check_body_q;
+  logic     [CONTEXTS-1:0]            check_sel_q;
+  pf_desc_t                           check;
+  logic     [ PENDING-1:0]            snap_valid_q;
+  logic     [ PENDING-1:0][SEQ_W-1:0] snap_target_q;
+  logic     [ PENDING-1:0][GEN_W-1:0] snap_gen_q;
+  ptr_t                               snap_rd_ptr_q;
 
-  logic                                   ahead_same_q;  // block one cycle ahead has this context
-  logic                                   upd_same_q;  // registered update has this context
-  ptr_t                                   last_rd_ptr_q;  // read pointer after the block ahead
-  logic       [ PENDING-1:0]              last_clear_q;  // entries it popped or flushed
+  logic                               ahead_same_q;  // block one cycle ahead has this context
+  logic                               upd_same_q;  // registered update has this context
+  ptr_t                               last_rd_ptr_q;  // read pointer after the block ahead
+  logic     [ PENDING-1:0]            last_clear_q;  // entries it popped or flushed
 
-  ptr_t                                   head;
-  logic       [ PENDING-1:0]              head_valid_vec;
-  logic                                   head_valid;
-  logic       [   SEQ_W-1:0]              head_target;
-  logic       [   GEN_W-1:0]              head_gen;
-  ptr_t                                   check_wr_ptr;
-  ptr_t                                   check_rd_ptr_next;
-  logic       [ PENDING-1:0]              check_clear;
-  logic                                   check_apply;
-  logic                                   check_same_upd;
-  logic       [   GEN_W-1:0]              update_gen;
-  logic                                   update_take;
-  ptr_t                                   update_slot;
+  ptr_t                               head;
+  logic     [ PENDING-1:0]            head_valid_vec;
+  logic                               head_valid;
+  logic     [   SEQ_W-1:0]            head_target;
+  logic     [   GEN_W-1:0]            head_gen;
+  ptr_t                               check_wr_ptr;
+  ptr_t                               check_rd_ptr_next;
+  logic     [ PENDING-1:0]            check_clear;
+  logic                               check_apply;
+  logic                               check_same_upd;
+  logic     [   GEN_W-1:0]            update_gen;
+  logic                               update_take;
+  ptr_t                               update_slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -204,11 +206,11 @@ module pf_ctx_store
   assign unused_check = ^check.epoch;
 
   // Forwarding from the block one cycle ahead
-  assign head           = ahead_same_q ? last_rd_ptr_q : snap_rd_ptr_q;
+  assign head = ahead_same_q ? last_rd_ptr_q : snap_rd_ptr_q;
   assign head_valid_vec = ahead_same_q ? (snap_valid_q & ~last_clear_q) : snap_valid_q;
-  assign head_valid     = head_valid_vec[head];
-  assign head_target    = snap_target_q[head];
-  assign head_gen       = snap_gen_q[head];
+  assign head_valid = head_valid_vec[head];
+  assign head_target = snap_target_q[head];
+  assign head_gen = snap_gen_q[head];
   assign check_apply    = check.valid && !check.restart && head_valid &&
       (head_target == check.seq) && (head_gen == check.gen);
 
@@ -455,7 +457,8 @@ module pf_ctx_store
   `PF_ASSERT_NEVER(
       pend_overflow_a,
       update_take && pend_valid_q[upd.ctx][update_slot] && !(check_same_upd && check_clear[update_slot]))
-  `PF_ASSERT_NEVER(pend_stale_gen_a, check.valid && !check.restart && head_valid && head_gen != check.gen)
+  `PF_ASSERT_NEVER(pend_stale_gen_a,
+                   check.valid && !check.restart && head_valid && head_gen != check.gen)
 
 `ifndef PF_ASSERT_OFF
   // Sequence bookkeeping for the checks only

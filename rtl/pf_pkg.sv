@@ -22,8 +22,8 @@ package pf_pkg;
 
   localparam int unsigned EGRESS_DEPTH = 4;  // blocks per context
   localparam int unsigned INGRESS_DEPTH = 4;  // blocks per context
-  localparam int unsigned PENDING = 4;  // tap updates in flight per context
-  localparam int unsigned UPDATE_ROUNDS = 2;  // R in D = k*R
+  localparam int unsigned PENDING = 8;  // tap updates in flight per context
+  localparam int unsigned UPDATE_ROUNDS = 3;  // R in D = 4*R*groups
   localparam int unsigned ADAPT_SYMS = 4;  // S, adapted symbols per polarization per block
   localparam int unsigned SUB_SYMS = 8;  // BPS sub-block
   localparam logic [3:0] FORMATS_BUILT = 4'b1111;  // bit per pf_format_e value
@@ -109,7 +109,7 @@ package pf_pkg;
   localparam int unsigned LEVEL_W = 11;
   localparam int unsigned ALPHA_W = 4;
   localparam int unsigned SCALE_W = 8;
-  localparam int unsigned DELAY_W = 7;  // update delay D in blocks, at most 64
+  localparam int unsigned DELAY_W = 7;  // update delay D in blocks, at most 96
 
   typedef enum logic [1:0] {
     FMT_BPSK  = 2'd0,
@@ -208,7 +208,7 @@ package pf_pkg;
   localparam int unsigned AT_DEMAP = AT_PILOT + LAT_PILOT;
   localparam int unsigned AT_EGRESS = AT_DEMAP + LAT_DEMAP;  // queue write cycle
   localparam int unsigned EGRESS_OWN_DELAY = AT_EGRESS + 1;  // L
-  localparam int unsigned UPDATE_DEADLINE = 60;  // latest update write after t0
+  localparam int unsigned UPDATE_DEADLINE = 92;  // latest update write after t0
   localparam int unsigned ROTATE_LAT = 3;  // pf_rotate
 
   // Active configuration of one context, snapshot carried by every block
@@ -228,7 +228,7 @@ package pf_pkg;
     logic [LEVEL_W-1:0] sym_level;
     logic [ALPHA_W-1:0] foe_alpha;
     logic foe_en;
-    logic [DELAY_W-1:0] delay;  // D = 8 * groups
+    logic [DELAY_W-1:0] delay;  // D = 12 * groups
   } pf_cfg_t;
 
   typedef struct packed {

@@ -57,6 +57,8 @@ module pf_sched
   `PF_STATIC_ASSERT(g_window_fit, COMMIT_SAMPLE_SLOT == ROUND_SLOTS - GROUPS,
                     "commit steps use the slot index low bits")
   `PF_STATIC_ASSERT(g_owner_fits, CTX_W <= 4, "group owner ports are 4 bits")
+  `PF_STATIC_ASSERT(g_delay_fits, update_delay(SHARE_W'(GROUPS)) < (1 << DELAY_W),
+                    "update delay of a full share fits its field")
 
   // CALENDAR
   logic [SLOT_W-1:0] slot_q;

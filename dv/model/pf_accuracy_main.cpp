@@ -78,6 +78,11 @@ int main(int argc, char** argv) {
     std::fprintf(stderr, "FAIL: the configuration holds no groups\n");
     return 1;
   }
+  if (!cfg.update_legal()) {
+    std::fprintf(stderr, "FAIL: %d updates of period %d blocks do not cover D = %d blocks\n", kPending,
+                 1 << cfg.upd_log2, cfg.delay());
+    return 1;
+  }
   std::ifstream in(vectors);
   if (!in) {
     std::fprintf(stderr, "FAIL: cannot read %s\n", vectors.c_str());

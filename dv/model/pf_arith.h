@@ -101,6 +101,10 @@ inline int sector(int format, const Cplx& z) {
   return quad(z);
 }
 
+// UPDATE LOOP
+constexpr int kUpdateRounds = 3;  // R
+constexpr int kPending = 8;       // formed updates waiting per context
+
 struct Config {
   int format = FMT_QPSK;
   int groups = 0;
@@ -119,7 +123,8 @@ struct Config {
   int foe_en = 1;
 
   static Config decode(uint32_t cfg0, uint32_t cfg1, uint32_t cfg2, uint32_t cfg3);
-  int delay() const { return 8 * groups; }
+  int delay() const { return 4 * kUpdateRounds * groups; }
+  bool update_legal() const { return (kPending << upd_log2) >= delay(); }
 };
 
 using Block = std::vector<std::vector<Cplx>>;     // [pol][sample], 2P samples

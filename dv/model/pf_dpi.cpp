@@ -45,6 +45,20 @@ extern "C" int pf_model_block(int ctx, int restart, int seq, int cfg0, int cfg1,
   return c.pilot().locked() ? 1 : 0;
 }
 
+// Update delay D and the commit rule on the update period, as the specification gives them
+extern "C" int pf_model_delay(int groups) {
+  pf::Config cfg;
+  cfg.groups = groups;
+  return cfg.delay();
+}
+
+extern "C" int pf_model_update_legal(int groups, int upd_log2) {
+  pf::Config cfg;
+  cfg.groups = groups;
+  cfg.upd_log2 = upd_log2;
+  return cfg.update_legal() ? 1 : 0;
+}
+
 // Internal state for reports: 0 locked, 1 swapped, 2 periods ended, 3 slips, 4 pilot position,
 // 5 last block past CMA (LIVE bit 3)
 extern "C" int pf_model_probe(int ctx, int item) {

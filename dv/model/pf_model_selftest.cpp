@@ -241,6 +241,23 @@ void test_rings() {
               "radius error saturates");
 }
 
+// UPDATE DELAY AND PERIOD
+void test_update_delay() {
+  Config cfg;
+  const int smallest[9] = {0, 1, 2, 3, 3, 3, 4, 4, 4};  // shortest legal period per share, log2
+  for (int groups = 1; groups <= 8; ++groups) {
+    cfg.groups = groups;
+    check(cfg.delay() == 12 * groups, "D = 12 blocks per group", 12 * groups, cfg.delay());
+    cfg.upd_log2 = smallest[groups];
+    check(cfg.update_legal(), "shortest legal period accepted", smallest[groups], cfg.upd_log2);
+    cfg.upd_log2 = smallest[groups] - 1;
+    check(!cfg.update_legal(), "period below it refused", smallest[groups] - 1, cfg.upd_log2);
+  }
+  cfg.groups = 8;
+  cfg.upd_log2 = 4;
+  check(cfg.update_legal(), "reset period legal at eight groups", 128, kPending << cfg.upd_log2);
+}
+
 // ADAPTATION MODES
 struct AdaptCase {
   Params params;
@@ -535,6 +552,7 @@ int main() {
   test_sectors();
   test_foe();
   test_rings();
+  test_update_delay();
   test_modes();
   test_bps();
   test_cordic();

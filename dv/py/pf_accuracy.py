@@ -25,7 +25,7 @@ def parser():
     group = p.add_argument_group("receiver")
     group.add_argument("--taps", type=int, default=11)
     group.add_argument("--phases", type=int, default=16)
-    group.add_argument("--groups", type=int, default=4, help="update delay D is 8 blocks per group")
+    group.add_argument("--groups", type=int, default=4, help="update delay D is 12 blocks per group")
     group.add_argument("--upd-log2", type=int, default=4)
     group.add_argument("--mu-cma", type=int, default=7)
     group.add_argument("--mu-dd", type=int, default=4)

@@ -22,7 +22,7 @@ class Settings:
     phases: int = 16
     adapt_syms: int = 4         # S
     sub_syms: int = 8
-    rounds: int = 2             # R
+    rounds: int = 3             # R
     groups: int = 4
     upd_log2: int = 4
     mu_cma: float = 4

@@ -159,6 +159,9 @@ module pf_tb;
     if (int'(live[19:16]) != gen_now[ctx] % 16)
       $fatal(1, "pf_tb: context %0d generation %0d after the request, expected %0d", ctx,
              live[19:16], gen_now[ctx] % 16);
+    if (int'(live[30:24]) != pf_model_delay(active_cfg[ctx].groups))
+      $fatal(1, "pf_tb: context %0d update delay %0d after the request, expected %0d", ctx,
+             live[30:24], pf_model_delay(active_cfg[ctx].groups));
   endtask
 
   // The next epoch's entry is written before the request, because its first blocks can reach
@@ -178,6 +181,9 @@ module pf_tb;
   task automatic commit(int ctx, cfg_t cfg, bit expect_reject = 1'b0);
     logic [31:0] status;
     bit restarts = cfg_restarts(active_cfg[ctx], cfg);
+    if (!expect_reject && !pf_model_update_legal(cfg.groups, cfg.upd_log2))
+      $fatal(1, "pf_tb: context %0d commit of %0d groups with update period 2^%0d expected to pass", ctx,
+             cfg.groups, cfg.upd_log2);
     if (cfg.groups == 0) accepting[ctx] = 1'b0;
     for (int i = 0; i < 4; i++) apb_write(ctx_addr(ctx, OFS_CFG0 + 12'(4 * i)), cfg_word(cfg, i));
     apb_write(ctx_addr(ctx, OFS_STATUS), 32'h8);

@@ -12,6 +12,8 @@ package pf_tb_pkg;
                                              input int cfg3, input bit [MAX_IN_W-1:0] tdata,
                                              output bit [MAX_OUT_W-1:0] llr, output int count);
   import "DPI-C" function int pf_model_probe(input int ctx, input int item);
+  import "DPI-C" function int pf_model_delay(input int groups);
+  import "DPI-C" function int pf_model_update_legal(input int groups, input int upd_log2);
 
   // GLOBAL REGISTERS
   localparam logic [11:0] REG_ID = 12'h000;

@@ -317,7 +317,7 @@ task automatic test_apb_unmapped();
 
   // RESET VALUES
   // The formats field is checked by format_registers
-  expect_read(REG_BUILD1, 32'h0004_2444, 32'h000F_FFFF);
+  expect_read(REG_BUILD1, 32'h0004_3844, 32'h000F_FFFF);
   for (int c = 0; c < CONTEXTS; c++)
     for (int i = 0; i < 4; i++) begin
       expect_read(ctx_addr(c, OFS_CFG0 + 12'(4 * i)), cfg_reset(i));
@@ -353,7 +353,7 @@ task automatic test_apb_unmapped();
     cfg.groups = 2;
     cfg.upd_log2 = 7;
     commit(0, cfg, 1'b1);
-    cfg.upd_log2 = 1;  // 2 * PENDING < 8 * groups
+    cfg.upd_log2 = 1;  // 2 * PENDING < 12 * groups
     commit(0, cfg, 1'b1);
     cfg.upd_log2 = 2;
     cfg.pilot_period = 20;
@@ -1013,7 +1013,7 @@ task automatic test_isolation_formats();
 endtask
 
 // UPDATE DELAY CORNER
-// At 32 slots D is 64 blocks and the shortest legal period is 16 blocks, so four updates are always
+// At 32 slots D is 96 blocks and the shortest legal period is 16 blocks, so six updates are always
 // pending and each is due at block n + D with the blocks before it still in the pipeline.
 task automatic test_update_corner();
   logic [31:0] live;
@@ -1025,14 +1025,14 @@ task automatic test_update_corner();
     if (pass > 0) start_test();
     commit(0, cfg);
     apb_read(ctx_addr(0, OFS_LIVE), live);
-    if (int'(live[30:24]) != 64) $fatal(1, "pf_tb: %s LIVE update delay %0d, expected 64", test_name, live[30:24]);
+    if (int'(live[30:24]) != 96) $fatal(1, "pf_tb: %s LIVE update delay %0d, expected 96", test_name, live[30:24]);
     channel_start(0, 32, 500, SOURCE_RANDOM, pass + 1);
     drain_and_account();
     apb_read(ctx_addr(0, OFS_LIVE), live);
     if (!live[3]) $fatal(1, "pf_tb: %s %s rde %0d never left CMA", test_name, format_name(cfg.format), cfg.rde);
     if (sb_lock_symbols[0] < 0 || sb_lock_lost[0] != 0)
       $fatal(1, "pf_tb: %s %s rde %0d did not hold its lock", test_name, format_name(cfg.format), cfg.rde);
-    $display("pf_tb: %s %s rde %0d, %0d blocks at D = 64, periods ended %0d", test_name, format_name(cfg.format),
+    $display("pf_tb: %s %s rde %0d, %0d blocks at D = 96, periods ended %0d", test_name, format_name(cfg.format),
              cfg.rde, sb_per_ctx[0], pf_model_probe(0, 2));
   end
 endtask
