@@ -10,8 +10,9 @@ module pf_ctx_store_tb;
   localparam int MaxUpdates = 4096;
   localparam int Drain = 16;
   localparam int WatchdogCycles = MaxCycles + 1000;
-  localparam int MinDist = 4;  // write cycle to target issue, UPDATE_DEADLINE and the 64-cycle rule
-  localparam int MaxDist = 40;
+  localparam int Spacing = ROUND_SLOTS * UPDATE_ROUNDS;  // block n to block n + D, in cycles
+  localparam int MinDist = Spacing - UPDATE_DEADLINE;  // write cycle to target issue
+  localparam int MaxDist = Spacing - 1;
   localparam int SeqSpace = 1 << SEQ_W;
   localparam int Ring = 8;
   localparam int NearDist = 5;  // block distances that meet inside the store, and one more
@@ -51,6 +52,7 @@ module pf_ctx_store_tb;
   int iss_life[MaxCycles];  // generation count that does not wrap
   pf_cfg_t iss_cfg[MaxCycles];
   int iss_apply[MaxCycles];  // update applied at this block, or -1
+  bit iss_early[MaxCycles];  // its update is written within 16 cycles
   int wr_update[MaxCycles];  // update written in this cycle, or -1
 
   int updates;
@@ -58,6 +60,9 @@ module pf_ctx_store_tb;
   logic [3:0] upd_gen[MaxUpdates];
   int upd_life[MaxUpdates];
   logic [15:0] upd_target[MaxUpdates];
+  int upd_source[MaxUpdates];  // issue cycle of the block that formed it
+  int upd_write[MaxUpdates];
+  int upd_apply[MaxUpdates];  // issue cycle of the target, or -1
   tap_store_t upd_delta[MaxUpdates];
 
   int cyc_of_seq[CONTEXTS][SeqSpace];
@@ -68,6 +73,7 @@ module pf_ctx_store_tb;
   logic [3:0] gen_now[CONTEXTS];
   int life_now[CONTEXTS];
   bit restart_due[CONTEXTS];
+  bit early_now[CONTEXTS];
   pf_cfg_t cfg_now[CONTEXTS];
 
   // Coverage
@@ -78,6 +84,8 @@ module pf_ctx_store_tb;
   int saturations;
   int applies;
   int back_to_back;
+  int min_spacing;  // applies whose target came exactly Spacing cycles after the source
+  int full_pending;  // applies that found PENDING updates waiting
   bit d_seen[9];
   int apply_dist[NearDist+1];  // applies by distance to the context's previous block
   int after_apply_dist[NearDist+1];  // blocks by distance to an applying block
@@ -86,7 +94,7 @@ module pf_ctx_store_tb;
   function automatic logic [UPD_LOG2_W-1:0] smallest_log2(input int groups);
     int log2;
     log2 = 1;
-    while ((1 << log2) * PENDING < 8 * groups) log2++;
+    while ((1 << log2) * PENDING < update_delay(SHARE_W'(groups))) log2++;
     return UPD_LOG2_W'(log2);
   endfunction
 
@@ -97,12 +105,13 @@ module pf_ctx_store_tb;
     for (int g = 0; g < GROUPS; g++) if (owner[g] == ctx) groups++;
     cfg_now[ctx]          = CFG_RESET;
     cfg_now[ctx].groups   = SHARE_W'(groups);
-    cfg_now[ctx].delay    = DELAY_W'(8 * groups);
+    cfg_now[ctx].delay    = DELAY_W'(update_delay(SHARE_W'(groups)));
     cfg_now[ctx].adapt_en = adapt;
     cfg_now[ctx].upd_log2 = UPD_LOG2_W'(int'(smallest_log2(groups)) + extra_log2);
     gen_now[ctx]          = gen_now[ctx] + 4'd1;
     life_now[ctx]         = life_now[ctx] + 1;
     restart_due[ctx]      = 1'b1;
+    early_now[ctx]        = 1'b0;
     if (groups > 0) d_seen[groups] = 1'b1;
   endtask
 
@@ -123,6 +132,7 @@ module pf_ctx_store_tb;
           iss_life[cycles]               = life_now[ctx];
           iss_restart[cycles]            = restart_due[ctx];
           iss_cfg[cycles]                = cfg_now[ctx];
+          iss_early[cycles]              = early_now[ctx];
           cyc_of_seq[ctx][seq_next[ctx]] = cycles;
           restart_due[ctx]               = 1'b0;
           seq_next[ctx]                  = seq_next[ctx] + 16'd1;
@@ -155,8 +165,8 @@ module pf_ctx_store_tb;
     return delta;
   endfunction
 
-  // Update writes: one per cycle, in source order per context, at most 60
-  // cycles after the source and never after the target's issue.
+  // Update writes: one per cycle, in source order per context, at most
+  // UPDATE_DEADLINE cycles after the source and never after the target's issue.
   task automatic plan_updates();
     int          last_write [CONTEXTS];
     logic [15:0] seq0       [CONTEXTS];
@@ -171,6 +181,10 @@ module pf_ctx_store_tb;
     int          chosen;
     int          choice;
     logic [15:0] target;
+    int          dist_turn;
+    int          early_turn;
+    dist_turn  = MinDist;
+    early_turn = 0;
     for (int c = 0; c < CONTEXTS; c++) begin
       last_write[c] = -1;
       seq0[c]       = '0;
@@ -191,16 +205,29 @@ module pf_ctx_store_tb;
       upd_life[id]   = iss_life[t];
       upd_target[id] = target;
       upd_delta[id]  = random_delta();
+      upd_source[id] = t;
+      upd_apply[id]  = -1;
       target_cyc     = cyc_of_seq[ctx][target];
       // The generation field wraps, so the bench matches its own count
       if (target_cyc > t && iss_life[target_cyc] == iss_life[t]) begin
         low = (t + 1 > last_write[ctx] + 1) ? t + 1 : last_write[ctx] + 1;
         high = (t + UPDATE_DEADLINE < target_cyc) ? t + UPDATE_DEADLINE : target_cyc;
         choice = rand_range(0, 99);
-        if (choice < 70) want = target_cyc - rand_range(MinDist, MaxDist);
+        if (iss_early[t]) begin
+          // Every other early write is late by 1 to 15 cycles in turn
+          want = low + ((early_turn % 2 == 0) ? 0 : (early_turn / 2) % 16);
+          early_turn++;
+        end
+        else if (choice < 35) want = target_cyc - rand_range(MinDist, MaxDist);
+        else if (choice < 70) begin
+          // Distances in turn, so that the long ones are reached as often as the short
+          want = target_cyc - dist_turn;
+          dist_turn = (dist_turn == MaxDist) ? MinDist : dist_turn + 1;
+        end
         else if (choice < 85) want = low;
         else want = high;
         iss_apply[target_cyc] = id;
+        upd_apply[id] = target_cyc;
       end else begin
         // Target never issued in this generation
         low  = (t + 1 > last_write[ctx] + 1) ? t + 1 : last_write[ctx] + 1;
@@ -223,9 +250,12 @@ module pf_ctx_store_tb;
         continue;
       end
       wr_update[chosen] = id;
+      upd_write[id]     = chosen;
       last_write[ctx]   = chosen;
       if (target_cyc >= 0) begin
         if (target_cyc - chosen < MinDist) $fatal(1, "update %0d planned too late", id);
+        if (target_cyc - t < Spacing) $fatal(1, "target of update %0d issued too early", id);
+        if (target_cyc - t == Spacing) min_spacing++;
         if (target_cyc - chosen <= MaxDist) dist_hits[target_cyc-chosen]++;
         if (chosen == t + 1) earliest_writes++;
       end
@@ -276,6 +306,15 @@ module pf_ctx_store_tb;
       run_rounds(12, 0);
       run_rounds(12, 25);
     end
+
+    // Five groups at the shortest legal period (8 blocks for D = 60) with every
+    // update written within 16 cycles of its source, so that all PENDING
+    // entries of the context fill before the oldest is due
+    for (int g = 0; g < GROUPS; g++) owner[g] = (g < 5) ? a : b;
+    configure(a, 1'b1, 0);
+    configure(b, 1'b1, 0);
+    early_now[a] = 1'b1;
+    run_rounds(36, 0);
 
     // Every delay from one group to eight, a second context on the rest
     for (groups = 1; groups <= GROUPS; groups++) begin
@@ -502,6 +541,28 @@ module pf_ctx_store_tb;
     end
   endtask
 
+  // Updates waiting when each applied one is due, written and not yet applied
+  task automatic count_pending();
+    int waiting;
+    int most;
+    most = 0;
+    for (int id = 0; id < updates; id++) begin
+      if (upd_apply[id] < 0) continue;
+      waiting = 0;
+      for (int j = id; j < updates && upd_source[j] < upd_apply[id]; j++) begin
+        if (upd_ctx[j] == upd_ctx[id] && upd_life[j] == upd_life[id] && upd_write[j] < upd_apply[id] &&
+            upd_apply[j] >= upd_apply[id]) begin
+          waiting++;
+        end
+      end
+      if (waiting > PENDING) $fatal(1, "update %0d found %0d pending, more than PENDING", id, waiting);
+      if (waiting == PENDING) full_pending++;
+      if (waiting > most) most = waiting;
+    end
+    $display("ctx_store: at most %0d updates pending, %0d applies with all %0d", most, full_pending,
+             PENDING);
+  endtask
+
   // Count the stale updates that reach the store after their restart
   task automatic count_restart_cases();
     int restart_cyc[CONTEXTS];
@@ -531,6 +592,7 @@ module pf_ctx_store_tb;
     plan_updates();
     count_restart_cases();
     count_distances();
+    count_pending();
     $display("ctx_store: %0d cycles, %0d updates planned", cycles, updates);
 
     issue  = '0;
@@ -549,7 +611,7 @@ module pf_ctx_store_tb;
       if (dist_hits[d] == 0) $fatal(1, "no update written %0d cycles before its target", d);
     end
     for (int g = 1; g <= GROUPS; g++) begin
-      if (!d_seen[g]) $fatal(1, "delay %0d not exercised", 8 * g);
+      if (!d_seen[g]) $fatal(1, "delay %0d not exercised", update_delay(SHARE_W'(g)));
     end
     for (int d = 1; d <= NearDist; d++) begin
       if (apply_dist[d] == 0 || after_apply_dist[d] == 0 || restart_dist[d] == 0) begin
@@ -558,9 +620,10 @@ module pf_ctx_store_tb;
       end
     end
     if (stale_after_restart == 0 || pending_at_restart == 0 || earliest_writes == 0 ||
-        saturations == 0 || back_to_back == 0) begin
-      $fatal(1, "coverage hole: stale %0d, cut off %0d, earliest %0d, saturated %0d, b2b %0d",
-             stale_after_restart, pending_at_restart, earliest_writes, saturations, back_to_back);
+        saturations == 0 || back_to_back == 0 || min_spacing == 0 || full_pending == 0) begin
+      $fatal(1, "coverage hole: stale %0d, cut off %0d, earliest %0d, saturated %0d, b2b %0d, spacing %0d, full %0d",
+             stale_after_restart, pending_at_restart, earliest_writes, saturations, back_to_back,
+             min_spacing, full_pending);
     end
     $display("ctx_store: %0d applies, %0d stale writes after restart, %0d cut off, %0d saturated",
              applies, stale_after_restart, pending_at_restart, saturations);
