@@ -8,9 +8,9 @@ KNOWN_FAIL :=
 SIM_TESTS  :=
 
 # UNIT BENCHES
-$(eval $(call pf_verilator_test,unit_ctx_store,pf_ctx_store_tb,rtl/pf_build_default.f,dv/unit/pf_unit_ref_pkg.sv dv/unit/ctx_store/pf_ctx_store_tb.sv,))
-$(eval $(call pf_verilator_test,unit_ctx_store_min,pf_ctx_store_tb,rtl/pf_build_min.f,dv/unit/pf_unit_ref_pkg.sv dv/unit/ctx_store/pf_ctx_store_tb.sv,))
-$(eval $(call pf_verilator_test,unit_ctx_store_max,pf_ctx_store_tb,rtl/pf_build_max.f,dv/unit/pf_unit_ref_pkg.sv dv/unit/ctx_store/pf_ctx_store_tb.sv,))
+$(eval $(call pf_verilator_test,unit_ctx_store,pf_ctx_store_tb,rtl/pf_build_default.f dv/formal/pf_checks.f,dv/unit/pf_unit_ref_pkg.sv dv/unit/ctx_store/pf_ctx_store_tb.sv,))
+$(eval $(call pf_verilator_test,unit_ctx_store_min,pf_ctx_store_tb,rtl/pf_build_min.f dv/formal/pf_checks.f,dv/unit/pf_unit_ref_pkg.sv dv/unit/ctx_store/pf_ctx_store_tb.sv,))
+$(eval $(call pf_verilator_test,unit_ctx_store_max,pf_ctx_store_tb,rtl/pf_build_max.f dv/formal/pf_checks.f,dv/unit/pf_unit_ref_pkg.sv dv/unit/ctx_store/pf_ctx_store_tb.sv,))
 $(eval $(call pf_verilator_test,unit_ffe,pf_ffe_tb,rtl/pf_build_default.f,dv/unit/ffe/pf_ffe_tb.sv,))
 TESTS += unit_ctx_store unit_ctx_store_min unit_ctx_store_max unit_ffe
 SIM_TESTS += unit_ctx_store unit_ffe

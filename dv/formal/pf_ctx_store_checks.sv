@@ -5,13 +5,26 @@
 module pf_ctx_store_checks
   import pf_pkg::*;
 (
-    input logic       clk_i,
-    input logic       rst_ni,
-    input pf_desc_t   issue_i,
-    input pf_update_t update_i,
-    input pf_desc_t   desc_o,
-    input taps_t      taps_o
+    input logic                                                      clk_i,
+    input logic                                                      rst_ni,
+    input pf_desc_t                                                  issue_i,
+    input pf_update_t                                                update_i,
+    input pf_desc_t                                                  desc_o,
+    input taps_t                                                     taps_o,
+    // pending tags of the store
+    input pf_desc_t                                                  tag,
+    input pf_desc_t                                                  check,
+    input pf_update_t                                                upd,
+    input logic                                                      update_take,
+    input logic       [CONTEXTS-1:0][        PENDING-1:0]            pend_valid_q,
+    input logic       [CONTEXTS-1:0][        PENDING-1:0][SEQ_W-1:0] pend_target_q,
+    input logic       [CONTEXTS-1:0][        PENDING-1:0][GEN_W-1:0] pend_gen_q,
+    input logic       [CONTEXTS-1:0][$clog2(PENDING)-1:0]            rd_ptr_q,
+    input logic       [CONTEXTS-1:0][$clog2(PENDING)-1:0]            wr_ptr_q,
+    input logic       [CONTEXTS-1:0][          GEN_W-1:0]            ctx_gen_q
 );
+
+  localparam int unsigned PtrW = $clog2(PENDING);
 
   localparam logic signed [TAP_STORE_W-1:0] TapOne = TAP_STORE_W'(1) << (TAP_ONE_SHIFT + TAP_GUARD);
   localparam logic signed [TAP_STORE_W-1:0] TapMax = {1'b0, {(TAP_STORE_W - 1) {1'b1}}};
@@ -38,19 +51,19 @@ module pf_ctx_store_checks
   // A restart block starts from the initial taps and drops the list, and an
   // update whose target has passed is dropped without being applied. An
   // update does not reach a block issued in its own cycle.
-  tap_store_t [CONTEXTS-1:0]                            model_q;
-  logic       [CONTEXTS-1:0][PENDING-1:0]               wait_valid_q;
-  logic       [CONTEXTS-1:0][PENDING-1:0][  GEN_W-1:0]  wait_gen_q;
-  logic       [CONTEXTS-1:0][PENDING-1:0][  SEQ_W-1:0]  wait_target_q;
-  tap_store_t [CONTEXTS-1:0][PENDING-1:0]               wait_delta_q;
-  logic       [CONTEXTS-1:0]                            seen_q;
-  logic       [CONTEXTS-1:0][  SEQ_W-1:0]               last_seq_q;
-  logic       [CONTEXTS-1:0][  GEN_W-1:0]               last_gen_q;
-  logic       [ LAT_STORE-1:0]                          expect_valid_q;
-  tap_store_t [ LAT_STORE-1:0]                          expect_q;
-  logic                                                 list_full;
-  logic                                                 update_late;
-  logic                                                 update_order;
+  tap_store_t [ CONTEXTS-1:0]                         model_q;
+  logic       [ CONTEXTS-1:0][PENDING-1:0]            wait_valid_q;
+  logic       [ CONTEXTS-1:0][PENDING-1:0][GEN_W-1:0] wait_gen_q;
+  logic       [ CONTEXTS-1:0][PENDING-1:0][SEQ_W-1:0] wait_target_q;
+  tap_store_t [ CONTEXTS-1:0][PENDING-1:0]            wait_delta_q;
+  logic       [ CONTEXTS-1:0]                         seen_q;
+  logic       [ CONTEXTS-1:0][  SEQ_W-1:0]            last_seq_q;
+  logic       [ CONTEXTS-1:0][  GEN_W-1:0]            last_gen_q;
+  logic       [LAT_STORE-1:0]                         expect_valid_q;
+  tap_store_t [LAT_STORE-1:0]                         expect_q;
+  logic                                               list_full;
+  logic                                               update_late;
+  logic                                               update_order;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -94,23 +107,27 @@ module pf_ctx_store_checks
               for (int o = 0; o < POLS; o++) begin
                 for (int i = 0; i < POLS; i++) begin
                   for (int t = 0; t < TAPS; t++) begin
-                    taps[o][i][t].re = sat_sum(taps[o][i][t].re, wait_delta_q[issue_i.ctx][k][o][i][t].re);
-                    taps[o][i][t].im = sat_sum(taps[o][i][t].im, wait_delta_q[issue_i.ctx][k][o][i][t].im);
+                    taps[o][i][t].re =
+                        sat_sum(taps[o][i][t].re, wait_delta_q[issue_i.ctx][k][o][i][t].re);
+                    taps[o][i][t].im =
+                        sat_sum(taps[o][i][t].im, wait_delta_q[issue_i.ctx][k][o][i][t].im);
                   end
                 end
               end
               valid[issue_i.ctx][k] = 1'b0;
             end else if (wait_valid_q[issue_i.ctx][k] &&
                          ((wait_gen_q[issue_i.ctx][k] != issue_i.gen) ||
-                          seq_after(issue_i.seq, wait_target_q[issue_i.ctx][k]))) begin
+                          seq_after(
+                    issue_i.seq, wait_target_q[issue_i.ctx][k]
+                ))) begin
               valid[issue_i.ctx][k] = 1'b0;
             end
           end
         end
-        model_q[issue_i.ctx]      <= taps;
-        seen_q[issue_i.ctx]       <= 1'b1;
-        last_seq_q[issue_i.ctx]   <= issue_i.seq;
-        last_gen_q[issue_i.ctx]   <= issue_i.gen;
+        model_q[issue_i.ctx]    <= taps;
+        seen_q[issue_i.ctx]     <= 1'b1;
+        last_seq_q[issue_i.ctx] <= issue_i.seq;
+        last_gen_q[issue_i.ctx] <= issue_i.gen;
       end
 
       wait_valid_q   <= valid;
@@ -126,9 +143,12 @@ module pf_ctx_store_checks
   // nor issued in the same cycle
   assign update_late = update_i.valid && (
       (seen_q[update_i.ctx] && (update_i.gen == last_gen_q[update_i.ctx]) &&
-       !seq_after(update_i.target, last_seq_q[update_i.ctx])) ||
-      (issue_i.valid && (issue_i.ctx == update_i.ctx) && (issue_i.gen == update_i.gen) &&
-       !seq_after(update_i.target, issue_i.seq)));
+       !seq_after(
+      update_i.target, last_seq_q[update_i.ctx]
+  )) || (issue_i.valid && (issue_i.ctx == update_i.ctx) && (issue_i.gen == update_i.gen) &&
+         !seq_after(
+      update_i.target, issue_i.seq
+  )));
 
   // Updates of one generation come in target order
   always_comb begin
@@ -154,7 +174,48 @@ module pf_ctx_store_checks
     end
   end
 
+  // PENDING RING
+  // Each context's entries are one run of the ring from the read pointer to
+  // the write pointer, all of the generation last checked, with targets
+  // rising in ring order. A push lands before any block it targets copies
+  // the tags, so it never targets a block in the tag or check stage.
+  logic [CONTEXTS-1:0] ring_ok;
+  logic [CONTEXTS-1:0] gen_ok;
+  logic [CONTEXTS-1:0] order_ok;
+  logic                margin_ok;
+
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      logic [PtrW-1:0] count;
+      logic            full;
+      count       = wr_ptr_q[c] - rd_ptr_q[c];
+      full        = &pend_valid_q[c];
+      ring_ok[c]  = !full || (count == '0);
+      gen_ok[c]   = 1'b1;
+      order_ok[c] = 1'b1;
+      for (int k = 0; k < PENDING; k++) begin
+        logic [PtrW-1:0] offset;
+        offset = PtrW'(k) - rd_ptr_q[c];
+        ring_ok[c] &= full || (pend_valid_q[c][k] == (offset < count));
+        if (pend_valid_q[c][k]) begin
+          gen_ok[c] &= pend_gen_q[c][k] == ctx_gen_q[c];
+          if (32'(offset) + 1 < (full ? PENDING : 32'(count))) begin
+            order_ok[c] &= seq_after(pend_target_q[c][PtrW'(k+1)], pend_target_q[c][k]);
+          end
+        end
+      end
+    end
+    margin_ok = !(update_take && tag.valid && (tag.ctx == upd.ctx) && (tag.gen == upd.gen) &&
+                  !seq_after(upd.target, tag.seq)) &&
+        !(update_take && check.valid && (check.ctx == upd.ctx) && (check.gen == upd.gen) &&
+          !seq_after(upd.target, check.seq));
+  end
+
   // PROPERTIES
+  `PF_ASSERT(store_ring_a, &ring_ok)
+  `PF_ASSERT(store_ring_gen_a, &gen_ok)
+  `PF_ASSERT(store_ring_order_a, &order_ok)
+  `PF_ASSERT(store_push_margin_a, margin_ok)
   `PF_ASSERT(store_update_room_a, !list_full)
   `PF_ASSERT(store_update_early_a, !update_late)
   `PF_ASSERT(store_update_order_a, !update_order)
