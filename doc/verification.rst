@@ -23,7 +23,7 @@ state with assertions on, and is picked by ``+test=NAME``. All tests of one
 build list share one compiled model.
 
 The simulation checkers of the formal properties (``dv/formal/pf_checks.f``)
-are bound into every top-level run.
+are bound into every top-level run and into the context store bench.
 
 .. list-table::
    :header-rows: 1
@@ -181,7 +181,7 @@ do not depend on are tied off (``dv/formal/README.rst`` lists them).
      - proved by k-induction
    * - each update applied once, in order, at block ``n + D``
      - ``pf_ctx_store``
-     - bounded, depth 14
+     - proved by k-induction, depth 4
    * - per-context order and count through egress
      - ``pf_egress``
      - bounded, depth 13

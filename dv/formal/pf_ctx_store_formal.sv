@@ -26,6 +26,7 @@ module pf_ctx_store_formal
 );
 
   localparam int unsigned MARGIN = 4;  // update write to target issue, in cycles
+  localparam int unsigned PTR_W = $clog2(PENDING);
   localparam logic signed [TAP_STORE_W-1:0] TapUnit = TAP_STORE_W'(1) << TAP_GUARD;
 
   function automatic logic seq_after(input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b);
@@ -107,16 +108,16 @@ module pf_ctx_store_formal
   end
 
   // CONTEXT HISTORY
-  logic [CONTEXTS-1:0]                    seen_q;  // a block was issued
-  logic [CONTEXTS-1:0][SEQ_W-1:0]         last_seq_q;
-  logic [CONTEXTS-1:0][GEN_W-1:0]         last_gen_q;
-  logic [CONTEXTS-1:0][(1<<GEN_W)-1:0]    used_gen_q;
-  logic [CONTEXTS-1:0][SHARE_W-1:0]       groups_q;
-  logic [CONTEXTS-1:0][UPD_LOG2_W-1:0]    upd_log2_q;
-  logic [CONTEXTS-1:0]                    wrote_q;
-  logic [CONTEXTS-1:0][GEN_W-1:0]         wrote_gen_q;
-  logic [CONTEXTS-1:0][SEQ_W-1:0]         last_target_q;
-  logic                                   current;  // update of the generation in issue
+  logic [CONTEXTS-1:0]                 seen_q;  // a block was issued
+  logic [CONTEXTS-1:0][     SEQ_W-1:0] last_seq_q;
+  logic [CONTEXTS-1:0][     GEN_W-1:0] last_gen_q;
+  logic [CONTEXTS-1:0][(1<<GEN_W)-1:0] used_gen_q;
+  logic [CONTEXTS-1:0][   SHARE_W-1:0] groups_q;
+  logic [CONTEXTS-1:0][UPD_LOG2_W-1:0] upd_log2_q;
+  logic [CONTEXTS-1:0]                 wrote_q;
+  logic [CONTEXTS-1:0][     GEN_W-1:0] wrote_gen_q;
+  logic [CONTEXTS-1:0][     SEQ_W-1:0] last_target_q;
+  logic                                current;  // update of the generation in issue
 
   assign current = seen_q[update_ctx_i] && (update.gen == last_gen_q[update_ctx_i]);
 
@@ -133,12 +134,12 @@ module pf_ctx_store_formal
       last_target_q <= '0;
     end else begin
       if (issue_valid_i) begin
-        seen_q[issue_ctx_i]                  <= 1'b1;
-        last_seq_q[issue_ctx_i]              <= issue.seq;
-        last_gen_q[issue_ctx_i]              <= issue.gen;
-        used_gen_q[issue_ctx_i][issue.gen]   <= 1'b1;
-        groups_q[issue_ctx_i]                <= issue_groups_i;
-        upd_log2_q[issue_ctx_i]              <= issue_upd_log2_i;
+        seen_q[issue_ctx_i]                <= 1'b1;
+        last_seq_q[issue_ctx_i]            <= issue.seq;
+        last_gen_q[issue_ctx_i]            <= issue.gen;
+        used_gen_q[issue_ctx_i][issue.gen] <= 1'b1;
+        groups_q[issue_ctx_i]              <= issue_groups_i;
+        upd_log2_q[issue_ctx_i]            <= issue_upd_log2_i;
       end
       if (update_valid_i && current) begin
         wrote_q[update_ctx_i]       <= 1'b1;
@@ -213,24 +214,24 @@ module pf_ctx_store_formal
         assume (seq_after(update.target, last_seq_q[update_ctx_i]));
         assume (32'(lead) <= update_delay(groups_q[update_ctx_i]));
         // Targets of one generation rise by at least one update period
-        assume (!wrote_q[update_ctx_i] || (wrote_gen_q[update_ctx_i] != update.gen) ||
-                (seq_after(update.target, last_target_q[update_ctx_i]) &&
-                 (32'(spacing) >= (32'd1 << upd_log2_q[update_ctx_i]))));
+        assume (!wrote_q[update_ctx_i] || (wrote_gen_q[update_ctx_i] != update.gen) || (seq_after(
+            update.target, last_target_q[update_ctx_i]
+        ) && (32'(spacing) >= (32'd1 << upd_log2_q[update_ctx_i]))));
       end
     end
   end
 
   // TRACKED UPDATES
-  logic                a_q;
-  logic                a_current_q;  // of the generation in issue when written
-  logic [  CTX_W-1:0]  a_ctx_q;
-  logic [  GEN_W-1:0]  a_gen_q;
-  logic [  SEQ_W-1:0]  a_target_q;
-  logic                b_q;
-  logic                b_current_q;  // of the generation in issue when written
-  logic [  CTX_W-1:0]  b_ctx_q;
-  logic [  GEN_W-1:0]  b_gen_q;
-  logic [  SEQ_W-1:0]  b_target_q;
+  logic             a_q;
+  logic             a_current_q;  // of the generation in issue when written
+  logic [CTX_W-1:0] a_ctx_q;
+  logic [GEN_W-1:0] a_gen_q;
+  logic [SEQ_W-1:0] a_target_q;
+  logic             b_q;
+  logic             b_current_q;  // of the generation in issue when written
+  logic [CTX_W-1:0] b_ctx_q;
+  logic [GEN_W-1:0] b_gen_q;
+  logic [SEQ_W-1:0] b_target_q;
 
   assign take_a = update_valid_i && track_a_i && !a_q;
   assign take_b = update_valid_i && track_b_i && !b_q && !take_a;
@@ -276,6 +277,406 @@ module pf_ctx_store_formal
     end
   end
 
+  // STAGE RECORDS
+  // Last block of each context past the check stage (pending pop, generation)
+  // and past the merge stage (taps written back), and the tracked updates
+  // that are in the store's update register.
+  logic [CONTEXTS-1:0]            checked_q;
+  logic [CONTEXTS-1:0][GEN_W-1:0] checked_gen_q;
+  logic [CONTEXTS-1:0][SEQ_W-1:0] checked_seq_q;
+  logic [CONTEXTS-1:0]            merged_q;
+  logic [CONTEXTS-1:0][GEN_W-1:0] merged_gen_q;
+  logic [CONTEXTS-1:0][SEQ_W-1:0] merged_seq_q;
+  logic                           a_reg_q;
+  logic                           b_reg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      checked_q     <= '0;
+      checked_gen_q <= '0;
+      checked_seq_q <= '0;
+      merged_q      <= '0;
+      merged_gen_q  <= '0;
+      merged_seq_q  <= '0;
+      a_reg_q       <= 1'b0;
+      b_reg_q       <= 1'b0;
+    end else begin
+      if (issue_q[1].valid) begin
+        checked_q[issue_q[1].ctx]     <= 1'b1;
+        checked_gen_q[issue_q[1].ctx] <= issue_q[1].gen;
+        checked_seq_q[issue_q[1].ctx] <= issue_q[1].seq;
+      end
+      if (issue_q[2].valid) begin
+        merged_q[issue_q[2].ctx]     <= 1'b1;
+        merged_gen_q[issue_q[2].ctx] <= issue_q[2].gen;
+        merged_seq_q[issue_q[2].ctx] <= issue_q[2].seq;
+      end
+      a_reg_q <= take_a;
+      b_reg_q <= take_b;
+    end
+  end
+
+  // Tracked update A or B reaches the block (ctx, gen, seq)
+  function automatic logic reaches(input logic taken, input logic taken_current,
+                                   input logic [CTX_W-1:0] upd_ctx, input logic [GEN_W-1:0] upd_gen,
+                                   input logic [SEQ_W-1:0] upd_target, input logic [CTX_W-1:0] ctx,
+                                   input logic [GEN_W-1:0] gen, input logic [SEQ_W-1:0] seq);
+    return taken && taken_current && (ctx == upd_ctx) && (gen == upd_gen) &&
+        !seq_after(upd_target, seq);
+  endfunction
+
+  // INVARIANTS
+  // These hold in every reachable state and let the proof close by
+  // induction. Each context's pending entries form one run of the ring from
+  // the read pointer, all of the context's current generation, with targets
+  // rising from the read pointer and later than the last block checked. The
+  // delta of an entry holds a tracked step exactly when the entry is that
+  // tracked update, and the stored taps hold the steps that reached the last
+  // block merged.
+  typedef logic [PTR_W-1:0] ptr_t;
+
+  logic inv_history;
+  logic inv_stages;
+  logic inv_update;
+  logic inv_ring;
+  logic inv_gen;
+  logic inv_order;
+  logic inv_ahead;
+  logic inv_delta;
+  logic inv_present;
+  logic inv_snap;
+  logic inv_taps;
+  logic inv_merge;
+  logic a_live;
+  logic b_live;
+
+  always_comb begin
+    pf_desc_t                stage_desc [3];
+    logic                    stage_valid[3];
+    logic     [CONTEXTS-1:0] stage_sel  [3];
+    logic                    a_found;
+    logic                    b_found;
+
+    stage_desc[0] = u_dut.tag;
+    stage_desc[1] = u_dut.check;
+    stage_desc[2] = u_dut.merge;
+    stage_sel[0]  = u_dut.tag_sel_q;
+    stage_sel[1]  = u_dut.check_sel_q;
+    stage_sel[2]  = u_dut.merge_sel_q;
+
+    // The context history agrees with the blocks in flight: the last block
+    // issued is the newest one in the tag or check stage or else the last
+    // one checked, and the last one checked is the newest one in the merge
+    // or output stage if there is one.
+    inv_history   = 1'b1;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      logic             found;
+      logic [GEN_W-1:0] gen;
+      logic [SEQ_W-1:0] seq;
+      found = checked_q[c];
+      gen   = checked_gen_q[c];
+      seq   = checked_seq_q[c];
+      for (int j = 1; j >= 0; j--) begin
+        if (issue_q[j].valid && (issue_q[j].ctx == CTX_W'(c))) begin
+          found = 1'b1;
+          gen   = issue_q[j].gen;
+          seq   = issue_q[j].seq;
+        end
+      end
+      inv_history &= seen_q[c] == found;
+      inv_history &= seen_q[c] || (used_gen_q[c] == '0);
+      if (seen_q[c]) begin
+        inv_history &= (groups_q[c] != '0) && (32'(groups_q[c]) <= GROUPS) && (32'(upd_log2_q[c]) <= UPD_LOG2_MAX) &&
+            ((PENDING << upd_log2_q[c]) >= update_delay(groups_q[c]));
+      end
+      if (found) begin
+        inv_history &= (last_gen_q[c] == gen) && (last_seq_q[c] == seq) && used_gen_q[c][gen];
+      end
+      for (int j = 3; j >= 2; j--) begin
+        if (issue_q[j].valid && (issue_q[j].ctx == CTX_W'(c))) begin
+          found = 1'b1;
+        end
+      end
+      for (int j = 3; j >= 2; j--) begin
+        if (issue_q[j].valid && (issue_q[j].ctx == CTX_W'(c)) &&
+            !(j == 3 && issue_q[2].valid && (issue_q[2].ctx == CTX_W'(c)))) begin
+          inv_history &= checked_q[c] && (checked_gen_q[c] == issue_q[j].gen) && (checked_seq_q[c] == issue_q[j].seq);
+        end
+      end
+      if (issue_q[3].valid && (issue_q[3].ctx == CTX_W'(c))) begin
+        inv_history &= merged_q[c] && (merged_gen_q[c] == issue_q[3].gen) && (merged_seq_q[c] == issue_q[3].seq);
+      end
+      inv_history &= !merged_q[c] || checked_q[c];
+      // A block that is not a restart follows the next older block of its
+      // context, in flight or recorded
+      for (int j = 0; j < 3; j++) begin
+        logic             older;
+        logic [GEN_W-1:0] older_gen;
+        logic [SEQ_W-1:0] older_seq;
+        older     = (j == 2) ? merged_q[c] : checked_q[c];
+        older_gen = (j == 2) ? merged_gen_q[c] : checked_gen_q[c];
+        older_seq = (j == 2) ? merged_seq_q[c] : checked_seq_q[c];
+        if (j == 0 && issue_q[1].valid && (issue_q[1].ctx == CTX_W'(c))) begin
+          older     = 1'b1;
+          older_gen = issue_q[1].gen;
+          older_seq = issue_q[1].seq;
+        end
+        if (issue_q[j].valid && (issue_q[j].ctx == CTX_W'(c)) && !issue_q[j].restart) begin
+          inv_history &= older && (older_gen == issue_q[j].gen) && (older_seq + SEQ_W'(1) == issue_q[j].seq);
+        end
+      end
+      // Without a block in the merge stage the merge record is the check record
+      if (!(issue_q[2].valid && (issue_q[2].ctx == CTX_W'(c)))) begin
+        inv_history &= (merged_q[c] == checked_q[c]) && (merged_gen_q[c] == checked_gen_q[c]) &&
+            (merged_seq_q[c] == checked_seq_q[c]);
+      end
+      inv_history &= !checked_q[c] || (seen_q[c] && used_gen_q[c][checked_gen_q[c]]);
+      inv_history &= !merged_q[c] || used_gen_q[c][merged_gen_q[c]];
+      // Within a generation the merge stage trails the check stage, which
+      // trails the issue
+      if (merged_q[c] && (merged_gen_q[c] == checked_gen_q[c])) begin
+        inv_history &= !seq_after(merged_seq_q[c], checked_seq_q[c]);
+      end
+      if (checked_q[c] && (checked_gen_q[c] == last_gen_q[c])) begin
+        inv_history &= !seq_after(checked_seq_q[c], last_seq_q[c]);
+      end
+      if (merged_q[c] && (merged_gen_q[c] == last_gen_q[c])) begin
+        inv_history &= !seq_after(merged_seq_q[c], last_seq_q[c]);
+      end
+      inv_history &= (last_seq_q[c][SEQ_W-1:NUM_W] == '0) && (last_gen_q[c][GEN_W-1:FREE_GEN_W] == '0);
+      inv_history &= (checked_seq_q[c][SEQ_W-1:NUM_W] == '0) && (checked_gen_q[c][GEN_W-1:FREE_GEN_W] == '0);
+      inv_history &= (merged_seq_q[c][SEQ_W-1:NUM_W] == '0) && (merged_gen_q[c][GEN_W-1:FREE_GEN_W] == '0);
+      inv_history &= (last_target_q[c][SEQ_W-1:NUM_W] == '0) && (wrote_gen_q[c][GEN_W-1:FREE_GEN_W] == '0);
+    end
+
+    // Stage registers follow the issued blocks
+    inv_stages = 1'b1;
+    for (int j = 0; j < LAT_STORE; j++) begin
+      if (issue_q[j].valid) begin
+        inv_stages &= used_gen_q[issue_q[j].ctx][issue_q[j].gen] && seen_q[issue_q[j].ctx];
+        inv_stages &= (issue_q[j].seq[SEQ_W-1:NUM_W] == '0) && (issue_q[j].gen[GEN_W-1:FREE_GEN_W] == '0);
+      end
+    end
+    for (int j = 0; j < 3; j++) begin
+      inv_stages &= stage_desc[j].valid == issue_q[j].valid;
+      if (issue_q[j].valid) begin
+        inv_stages &= (stage_desc[j] == issue_q[j]) && (stage_sel[j] == (CONTEXTS'(1) << issue_q[j].ctx));
+      end
+    end
+    if (issue_q[1].valid) begin
+      inv_stages &= u_dut.ahead_same_q == (issue_q[2].valid && (issue_q[2].ctx == issue_q[1].ctx));
+      inv_stages &= u_dut.upd_same_q == (issue_q[1].ctx == u_dut.upd_body_q.ctx);
+    end
+
+    // The update register holds the last update written
+    inv_update = (u_dut.upd_valid_q == recent_valid_q[0]);
+    if (recent_valid_q[0]) begin
+      inv_update &= (u_dut.upd_body_q.ctx == recent_ctx_q[0]) && (u_dut.upd_body_q.gen == recent_gen_q[0]) &&
+          (u_dut.upd_body_q.target == recent_target_q[0]);
+      inv_update &= u_dut.upd_body_q.delta[0][0][0].re == (a_reg_q ? TapUnit : '0);
+      inv_update &= u_dut.upd_body_q.delta[0][0][0].im == (b_reg_q ? TapUnit : '0);
+    end
+    inv_update &= (a_q || !a_current_q) && (b_q || !b_current_q);
+    inv_update &= !a_q || (used_gen_q[a_ctx_q][a_gen_q] && (a_target_q[SEQ_W-1:NUM_W] == '0));
+    inv_update &= !b_q || (used_gen_q[b_ctx_q][b_gen_q] && (b_target_q[SEQ_W-1:NUM_W] == '0));
+    for (int k = 0; k < MARGIN - 1; k++) begin
+      inv_update &= !recent_valid_q[k] || used_gen_q[recent_ctx_q[k]][recent_gen_q[k]];
+    end
+    inv_update &= !a_reg_q || recent_valid_q[0];
+    inv_update &= !b_reg_q || recent_valid_q[0];
+    // A current tracked update in the register is of the generation last
+    // checked or of the block in the check stage, so the store takes it
+    if (a_reg_q && a_current_q) begin
+      inv_update &= (u_dut.ctx_gen_q[a_ctx_q] == a_gen_q) ||
+          (issue_q[1].valid && (issue_q[1].ctx == a_ctx_q) && (issue_q[1].gen == a_gen_q));
+    end
+    if (b_reg_q && b_current_q) begin
+      inv_update &= (u_dut.ctx_gen_q[b_ctx_q] == b_gen_q) ||
+          (issue_q[1].valid && (issue_q[1].ctx == b_ctx_q) && (issue_q[1].gen == b_gen_q));
+    end
+
+    inv_ring  = 1'b1;
+    inv_gen   = 1'b1;
+    inv_order = 1'b1;
+    inv_ahead = 1'b1;
+    inv_delta = 1'b1;
+    a_found   = 1'b0;
+    b_found   = 1'b0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      ptr_t count;
+      logic full;
+      count = u_dut.wr_ptr_q[c] - u_dut.rd_ptr_q[c];
+      full  = &u_dut.pend_valid_q[c];
+      inv_ring &= !full || (count == '0);
+      inv_gen &= checked_q[c] ? (u_dut.ctx_gen_q[c] == checked_gen_q[c]) : (u_dut.ctx_gen_q[c] == '0);
+      for (int k = 0; k < PENDING; k++) begin
+        ptr_t                   offset;
+        logic                   valid;
+        logic       [SEQ_W-1:0] target;
+        logic       [GEN_W-1:0] gen;
+        tap_store_t             delta;
+        logic                   is_a;
+        logic                   is_b;
+        offset = ptr_t'(k) - u_dut.rd_ptr_q[c];
+        valid = u_dut.pend_valid_q[c][k];
+        target = u_dut.pend_target_q[c][k];
+        gen = u_dut.pend_gen_q[c][k];
+        delta = tap_store_t'(u_dut.u_pending.g_flops.mem_q[c*PENDING+k]);
+        is_a   = a_q && a_current_q && (CTX_W'(c) == a_ctx_q) && (gen == a_gen_q) && (target == a_target_q);
+        is_b   = b_q && b_current_q && (CTX_W'(c) == b_ctx_q) && (gen == b_gen_q) && (target == b_target_q);
+        inv_ring &= full || (valid == (offset < count));
+        if (valid) begin
+          inv_gen &= (gen == u_dut.ctx_gen_q[c]) && (gen[GEN_W-1:FREE_GEN_W] == '0);
+          inv_ahead &= (target[SEQ_W-1:NUM_W] == '0);
+          inv_ahead &= !checked_q[c] || seq_after(target, checked_seq_q[c]);
+          inv_ahead &= used_gen_q[c][gen];
+          if (gen == last_gen_q[c]) begin
+            inv_ahead &= wrote_q[c] && (wrote_gen_q[c] == gen) &&
+                !seq_after(target, last_target_q[c]);
+          end
+          inv_delta &= (delta[0][0][0].re == (is_a ? TapUnit : '0)) && (delta[0][0][0].im == (is_b ? TapUnit : '0));
+          a_found |= is_a;
+          b_found |= is_b;
+          // Entries of the generation in issue keep the update period
+          // between them and lead the last block issued by at most D
+          if (gen == last_gen_q[c]) begin
+            inv_order &= !seq_after(
+                target, last_seq_q[c]
+            ) || (32'(target - last_seq_q[c]) <= update_delay(
+                groups_q[c]
+            ));
+            if (32'(offset) + 1 < (full ? PENDING : 32'(count))) begin
+              inv_order &= seq_after(u_dut.pend_target_q[c][ptr_t'(k+1)], target) &&
+                  (32'(u_dut.pend_target_q[c][ptr_t'(k+1)] - target) >= (32'd1 << upd_log2_q[c]));
+            end
+          end
+        end
+      end
+    end
+
+    // A current tracked update is pending from its push until its target
+    // passes the check stage or a restart of its context flushes it
+    a_live = a_q && a_current_q && !a_reg_q && (u_dut.ctx_gen_q[a_ctx_q] == a_gen_q) &&
+        !(checked_q[a_ctx_q] && (checked_gen_q[a_ctx_q] == a_gen_q) && !seq_after(
+        a_target_q, checked_seq_q[a_ctx_q]));
+    b_live = b_q && b_current_q && !b_reg_q && (u_dut.ctx_gen_q[b_ctx_q] == b_gen_q) &&
+        !(checked_q[b_ctx_q] && (checked_gen_q[b_ctx_q] == b_gen_q) && !seq_after(
+        b_target_q, checked_seq_q[b_ctx_q]));
+    inv_present = (!a_live || a_found) && (!b_live || b_found);
+
+    // The check stage sees the copied tags less the entries popped ahead of
+    // it, and every entry pushed since targets a later block
+    inv_snap = 1'b1;
+    if (issue_q[1].valid && !issue_q[1].restart) begin
+      inv_snap &= u_dut.head == u_dut.rd_ptr_q[issue_q[1].ctx];
+      for (int k = 0; k < PENDING; k++) begin
+        if (u_dut.head_valid_vec[k]) begin
+          inv_snap &= u_dut.pend_valid_q[issue_q[1].ctx][k] &&
+              (u_dut.pend_target_q[issue_q[1].ctx][k] == u_dut.snap_target_q[k]) &&
+              (u_dut.pend_gen_q[issue_q[1].ctx][k] == u_dut.snap_gen_q[k]);
+        end else if (u_dut.pend_valid_q[issue_q[1].ctx][k]) begin
+          inv_snap &= seq_after(u_dut.pend_target_q[issue_q[1].ctx][k], issue_q[1].seq);
+        end
+      end
+    end
+
+    // Stored taps and the merge stage
+    inv_taps = 1'b1;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (merged_q[c]) begin
+        inv_taps &= u_dut.taps_q[c][0][0][0].re == (reaches(
+            a_q,
+            a_current_q,
+            a_ctx_q,
+            a_gen_q,
+            a_target_q,
+            CTX_W'(c),
+            merged_gen_q[c],
+            merged_seq_q[c]
+        ) ? TapUnit : '0);
+        inv_taps &= u_dut.taps_q[c][0][0][0].im == (reaches(
+            b_q,
+            b_current_q,
+            b_ctx_q,
+            b_gen_q,
+            b_target_q,
+            CTX_W'(c),
+            merged_gen_q[c],
+            merged_seq_q[c]
+        ) ? TapUnit : '0);
+      end
+    end
+
+    inv_merge = 1'b1;
+    if (issue_q[2].valid) begin
+      logic before_a;
+      logic before_b;
+      logic at_a;
+      logic at_b;
+      before_a = !issue_q[2].restart && reaches(
+        a_q,
+        a_current_q,
+        a_ctx_q,
+        a_gen_q,
+        a_target_q,
+        issue_q[2].ctx,
+        issue_q[2].gen,
+        issue_q[2].seq - SEQ_W'(1)
+      );
+      before_b = !issue_q[2].restart && reaches(
+        b_q,
+        b_current_q,
+        b_ctx_q,
+        b_gen_q,
+        b_target_q,
+        issue_q[2].ctx,
+        issue_q[2].gen,
+        issue_q[2].seq - SEQ_W'(1)
+      );
+      at_a = reaches(
+        a_q,
+        a_current_q,
+        a_ctx_q,
+        a_gen_q,
+        a_target_q,
+        issue_q[2].ctx,
+        issue_q[2].gen,
+        issue_q[2].seq
+      );
+      at_b = reaches(
+        b_q,
+        b_current_q,
+        b_ctx_q,
+        b_gen_q,
+        b_target_q,
+        issue_q[2].ctx,
+        issue_q[2].gen,
+        issue_q[2].seq
+      );
+      inv_merge &= u_dut.taps_base_q[0][0][0].re == (before_a ? TapUnit : '0);
+      inv_merge &= u_dut.taps_base_q[0][0][0].im == (before_b ? TapUnit : '0);
+      inv_merge &= (u_dut.merge_apply_q ? u_dut.pend_rdata[0][0][0].re : '0) == ((at_a && !before_a) ? TapUnit : '0);
+      inv_merge &= (u_dut.merge_apply_q ? u_dut.pend_rdata[0][0][0].im : '0) == ((at_b && !before_b) ? TapUnit : '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      history_a : assert (inv_history);
+      stages_a : assert (inv_stages);
+      update_a : assert (inv_update);
+      ring_a : assert (inv_ring);
+      gen_a : assert (inv_gen);
+      order_a : assert (inv_order);
+      ahead_a : assert (inv_ahead);
+      delta_a : assert (inv_delta);
+      present_a : assert (inv_present);
+      snap_a : assert (inv_snap);
+      taps_a : assert (inv_taps);
+      merge_a : assert (inv_merge);
+    end
+  end
+
   // PROPERTIES
   // A tracked update is in the taps of every block of its context and
   // generation from its target on, once, and in no other block.
@@ -284,30 +685,40 @@ module pf_ctx_store_formal
   logic [TAP_W-1:0] expect_re;
   logic [TAP_W-1:0] expect_im;
 
-  assign due_a = a_current_q && (desc.ctx == a_ctx_q) && (desc.gen == a_gen_q) &&
-      !seq_after(a_target_q, desc.seq);
-  assign due_b = b_current_q && (desc.ctx == b_ctx_q) && (desc.gen == b_gen_q) &&
-      !seq_after(b_target_q, desc.seq);
+  assign due_a = a_current_q && (desc.ctx == a_ctx_q) && (desc.gen == a_gen_q) && !seq_after(
+      a_target_q, desc.seq
+  );
+  assign due_b = b_current_q && (desc.ctx == b_ctx_q) && (desc.gen == b_gen_q) && !seq_after(
+      b_target_q, desc.seq
+  );
   assign expect_re = TAP_W'(due_a);
   assign expect_im = TAP_W'(due_b);
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      desc_delay: assert ((desc.valid == issue_q[LAT_STORE-1].valid) &&
+      desc_delay :
+      assert ((desc.valid == issue_q[LAT_STORE-1].valid) &&
                           (!desc.valid || (desc == issue_q[LAT_STORE-1])));
-      applied_a: assert (!desc.valid || (taps[0][0][0].re == expect_re));
-      applied_b: assert (!desc.valid || (taps[0][0][0].im == expect_im));
+      applied_a : assert (!desc.valid || (taps[0][0][0].re == expect_re));
+      applied_b : assert (!desc.valid || (taps[0][0][0].im == expect_im));
     end
   end
 
   // REACHABILITY
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      cover_both: cover (desc.valid && due_a && due_b && (a_ctx_q == b_ctx_q) && (a_gen_q == b_gen_q));
-      cover_stale: cover (desc.valid && a_q && (desc.ctx == a_ctx_q) && (desc.gen != a_gen_q) &&
-                          !seq_after(a_target_q, desc.seq));
-      cover_at_target: cover (desc.valid && b_q && (desc.ctx == b_ctx_q) && (desc.seq == b_target_q) &&
-                              (desc.gen == b_gen_q) && seq_after(b_target_q, a_target_q + SEQ_W'(2)));
+      cover_both :
+      cover (desc.valid && due_a && due_b && (a_ctx_q == b_ctx_q) && (a_gen_q == b_gen_q));
+      cover_stale :
+      cover (desc.valid && a_q && (desc.ctx == a_ctx_q) && (desc.gen != a_gen_q) && !seq_after(
+          a_target_q, desc.seq
+      ));
+      cover_at_target :
+      cover (desc.valid && b_q && (desc.ctx == b_ctx_q) && (desc.seq == b_target_q) &&
+                              (desc.gen == b_gen_q) && seq_after(
+          b_target_q, a_target_q + SEQ_W'(2)
+      ));
+      cover_both_pending : cover (a_live && b_live && (a_ctx_q == b_ctx_q) && (a_gen_q == b_gen_q));
     end
   end
 
