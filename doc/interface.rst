@@ -641,33 +641,40 @@ Ready and ownership
 
 The sink drives one ready bit per context. A ready bit is a level that
 reflects the sink's buffer space and must never depend on
-``m_axis_tvalid_o``. A beat transfers in a cycle in which
-``m_axis_tvalid_o`` and the ready bit of ``m_axis_tdest_o`` are both high.
-The outputs may depend on ``m_axis_tready_i`` in the same cycle.
+``m_axis_tvalid_o``. The engine registers the ready bits at every clock
+edge, and the beat it presents in cycle ``t`` is chosen from registered state
+only: the queue contents at the start of cycle ``t`` and the ready bits of
+cycle ``t - 1``. No output port depends combinationally on an input port.
 
 Egress cycles are owned. Cycle ``t`` belongs to the context that owned issue
 slot ``t - L``, where ``L`` is the ``LATENCY`` register, by the calendar that
 was in force at that slot. In each cycle:
 
-1. If the owner's queue holds a block and its ready bit is high, the owner's
-   head block is presented.
+1. If the owner's queue holds a block and its ready bit of cycle ``t - 1`` is
+   high, the owner's head block is presented.
 2. Otherwise the next context in round-robin order after the last one
-   granted this way, whose queue holds a block and whose ready bit is high,
-   is presented.
-3. Otherwise, if the owner's queue holds a block, it is presented and does
-   not transfer.
+   presented by this rule, whose queue holds a block and whose ready bit of
+   cycle ``t - 1`` is high, is presented.
+3. Otherwise, if the owner's queue holds a block, it is presented.
 4. Otherwise ``m_axis_tvalid_o`` is low.
 
-A beat that does not transfer stays at the head of its queue. TDEST and TDATA
-can therefore change while TVALID is high without a transfer, which departs
-from the AXI4-Stream rule on purpose. A context whose ready bit is high in
-its own cycles never overflows, whatever the other contexts do. Each
-context's beats leave in sequence-number order.
+A beat transfers in a cycle in which ``m_axis_tvalid_o`` and the ready bit
+of ``m_axis_tdest_o`` in that same cycle are both high. A beat that does not
+transfer stays at the head of its queue, so a ready bit that falls in the
+cycle after it was sampled costs that context one cycle and loses nothing.
+TDEST and TDATA can change while TVALID is high without a transfer, which
+departs from the AXI4-Stream rule on purpose. Each context's beats leave in
+sequence-number order.
+
+A context whose ready bit is high in each of its own egress cycles and in the
+cycle before each of them never overflows, whatever the other contexts do.
+Its head block is then presented by rule 1 and transfers in every cycle it
+owns, which matches the rate at which its blocks arrive.
 
 When a finished block finds its context's queue full it is dropped and
-counted, and the overflow flag is set. Processing continues, so the
-context's loops stay exact and later blocks are bit-identical to an
-unstalled run.
+counted, and the overflow flag is set. Fullness is judged on the occupancy
+at the start of the cycle. Processing continues, so the context's loops stay
+exact and later blocks are bit-identical to an unstalled run.
 
 Reconfiguration and reset
 -------------------------
@@ -930,7 +937,18 @@ Concurrent requests
      - Older-generation blocks are dropped at egress and counted, queued or
        not.
    * - Owner and round-robin candidate in one egress cycle
-     - The owner wins when its queue holds a block and its ready bit is high.
+     - The owner wins when its queue holds a block and its ready bit of the
+       cycle before is high.
+   * - Ready bit high in cycle ``t - 1`` and low in cycle ``t`` for the
+       context presented in cycle ``t``
+     - No transfer. The beat stays at the head of its queue and is chosen
+       again by the rules of cycle ``t + 1``.
+   * - Soft reset with a beat of the context presented
+     - A beat presented in the cycle in which the soft reset reaches the
+       egress queues transfers if its ready bit is high in that cycle. From
+       the next cycle on the context's older blocks are dropped at the head,
+       one per cycle, and counted. A dropped block is never presented after
+       the cycle in which its drop is decided.
    * - Draining groups requested by another commit
      - The other commit is rejected.
 
