@@ -99,6 +99,10 @@ module pf_egress
   end
 
   // SELECTION
+  // The beat is chosen from the ready bits of the cycle before and the queue
+  // state, so no input reaches the stream outputs in the same cycle. The live
+  // ready bit of the chosen context only decides whether the beat transfers.
+  logic [CONTEXTS-1:0] ready_q;
   logic [CONTEXTS-1:0] eligible;
   logic [CONTEXTS-1:0] rr_mask;
   logic [CONTEXTS-1:0] rr_masked;
@@ -109,10 +113,19 @@ module pf_egress
   logic [   CTX_W-1:0] rr_last_q;
   logic                owner_ready;
   logic                rr_found;
+  logic [CONTEXTS-1:0] sent;
   logic                transfer;
   logic [   CTX_W-1:0] sel_ctx;
 
-  assign eligible    = has_block & m_axis_tready_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= '0;
+    end else begin
+      ready_q <= m_axis_tready_i;
+    end
+  end
+
+  assign eligible    = has_block & ready_q;
   assign owner_ready = |(own_onehot & eligible);
 
   // Round-robin pool, the contexts after the last rule-2 grant first
@@ -135,9 +148,7 @@ module pf_egress
     end
   end
 
-  // The ready bits reach the outputs in the same cycle, so the order of the
-  // candidates is formed from registers alone and the grant is one priority
-  // step on the eligible contexts: the owner first, then round-robin.
+  // Owner first, then round-robin, then the owner without a ready bit
   logic [CONTEXTS-1:0][CONTEXTS-1:0] ahead;  // contexts served before c
 
   always_comb begin
@@ -158,8 +169,8 @@ module pf_egress
     end
   end
 
-  assign transfer   = owner_ready || rr_found;
-  assign transfer_o = transfer ? grant : '0;
+  assign sent     = grant & m_axis_tready_i;
+  assign transfer = sent != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -193,11 +204,13 @@ module pf_egress
     return (distance != '0) && !distance[GEN_W-1];
   endfunction
 
-  logic [CONTEXTS-1:0] arrive;
-  logic [CONTEXTS-1:0] arrive_stale;
-  logic [CONTEXTS-1:0] push;
-  logic [CONTEXTS-1:0] leave;
-  logic [ TUSER_W-1:0] tuser_in;
+  logic [CONTEXTS-1:0]      arrive;
+  logic [CONTEXTS-1:0]      arrive_stale;
+  logic [CONTEXTS-1:0]      push;
+  logic [CONTEXTS-1:0]      leave;
+  logic [CONTEXTS-1:0]      full_drop;
+  logic [CONTEXTS-1:0][1:0] stale_drop;
+  logic [ TUSER_W-1:0]      tuser_in;
 
   assign tuser_in = {desc_i.restart, lock_i, desc_i.epoch, desc_i.seq, count_i};
 
@@ -208,10 +221,25 @@ module pf_egress
     assign arrive[c]        = desc_i.valid && (desc_i.ctx == CTX_W'(c));
     assign arrive_stale[c]  = arrive[c] && older(desc_i.gen, keep_gen_i[c]);
     assign push[c]          = arrive[c] && !arrive_stale[c] && (occ_q[c] != FULL);
-    assign overflow_o[c]    = arrive[c] && !arrive_stale[c] && (occ_q[c] == FULL);
-    assign leave[c]         = transfer_o[c] || stale[c];
-    assign reset_drop_o[c]  = 2'(arrive_stale[c]) + 2'(stale[c]);
+    assign full_drop[c]     = arrive[c] && !arrive_stale[c] && (occ_q[c] == FULL);
+    assign leave[c]         = sent[c] || stale[c];
+    assign stale_drop[c]    = 2'(arrive_stale[c]) + 2'(stale[c]);
     assign queue_empty_o[c] = occ_q[c] == '0;
+  end
+
+  // EVENTS
+  // Registered, so that no input of the unit reaches an output in the same
+  // cycle. The counters take them one cycle later.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      transfer_o   <= '0;
+      overflow_o   <= '0;
+      reset_drop_o <= '0;
+    end else begin
+      transfer_o   <= sent;
+      overflow_o   <= full_drop;
+      reset_drop_o <= stale_drop;
+    end
   end
 
   // REFILL READS
@@ -242,7 +270,7 @@ module pf_egress
 
   assign need_any    = need != '0;
   assign need_grant  = need & (~need + CONTEXTS'(1));
-  assign xfer_refill = |(transfer_o & refill_more) && !need_any;
+  assign xfer_refill = |(sent & refill_more) && !need_any;
   assign ram_re      = need_any || xfer_refill;
 
   always_comb begin
@@ -411,7 +439,7 @@ module pf_egress
     logic                    skip;
 
     assign seq_out = m_axis_tuser_o[LLR_COUNT_W+:SEQ_W];
-    assign arrival_drop = overflow_o[c] || arrive_stale[c];
+    assign arrival_drop = full_drop[c] || arrive_stale[c];
     assign skip = !seen_q || head_gap_q || entry_gap_q[rd_ptr_q[c]] || (head_gen[c] != gen_last_q);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -429,7 +457,7 @@ module pf_egress
         end else if (arrival_drop) begin
           drop_pending_q <= 1'b1;
         end
-        if (transfer_o[c]) begin
+        if (sent[c]) begin
           seen_q     <= 1'b1;
           head_gap_q <= 1'b0;
           seq_q      <= seq_out;
@@ -440,17 +468,20 @@ module pf_egress
       end
     end
 
-    `PF_ASSERT(sequence_order_a, (transfer_o[c] && !skip) |-> (seq_out == seq_q + SEQ_W'(1)))
+    `PF_ASSERT(sequence_order_a, (sent[c] && !skip) |-> (seq_out == seq_q + SEQ_W'(1)))
   end
 `endif
 
   // CHECKS
   `PF_STATIC_ASSERT(g_depth_pow2, EGRESS_DEPTH == (1 << ENTRY_W), "queue pointers wrap")
 
-  `PF_ASSERT_NEVER(transfer_without_valid_a, (transfer_o != '0) && !m_axis_tvalid_o)
-  `PF_ASSERT(transfer_onehot_a, $onehot0(transfer_o))
+  `PF_ASSERT_NEVER(transfer_without_valid_a, transfer && !m_axis_tvalid_o)
+  `PF_ASSERT(transfer_onehot_a, $onehot0(sent))
   `PF_ASSERT(transfer_ready_a, transfer == (m_axis_tvalid_o && m_axis_tready_i[m_axis_tdest_o]))
   `PF_ASSERT(owner_first_a, (owner_ready) |-> (grant == own_onehot))
+  `PF_ASSERT(
+      owner_unready_a,
+      (m_axis_tvalid_o && !ready_q[m_axis_tdest_o]) |-> (own_onehot[m_axis_tdest_o] && (eligible == '0)))
   `PF_ASSERT_KNOWN(tvalid_known_a, m_axis_tvalid_o)
   `PF_ASSERT_KNOWN_IF(tdest_known_a, {m_axis_tdest_o, m_axis_tuser_o}, m_axis_tvalid_o)
   `PF_ASSERT_KNOWN_IF(desc_known_a, {desc_i.ctx, desc_i.gen}, desc_i.valid)
