@@ -198,6 +198,7 @@ module pf_tb;
     wait_applied(ctx, 1);
     enter_epoch(ctx, active_cfg[ctx], 1'b1);
     check_epoch(ctx);
+    gen_floor[ctx] = gen_now[ctx];
   endtask
 
   // CHANNELIZER
@@ -488,6 +489,10 @@ module pf_tb;
       sb_lock_symbols[c] = -1;
       sb_lock_lost[c] = 0;
       sb_per_ctx[c] = 0;
+      held_seq[c] = -1;
+      held_after_fall[c] = 0;
+      held_again[c] = 0;
+      gen_floor[c] = 0;
       ch_left[c] = 0;
       ch_credit[c] = 0;
       ch_due[c] = 0;
@@ -605,6 +610,36 @@ module pf_tb;
       if (c >= CONTEXTS) mismatch(c, 0, "tdest", 0, CONTEXTS - 1, c);
       if (m_axis_tready_i[c]) check_beat(c, m_axis_tdata_o, m_axis_tuser_o);
     end
+  end
+
+  // HELD BEATS
+  // A beat presented while its ready bit is low does not transfer and stays at the head of its
+  // queue, so the context presents the same block next unless a soft reset dropped it. After a
+  // soft reset has been applied no block of an older generation is presented.
+  int held_seq[CONTEXTS];  // -1 when no beat is held
+  int held_gen[CONTEXTS];
+  int held_after_fall[CONTEXTS];  // held beats whose ready bit was high in the cycle before
+  int held_again[CONTEXTS];  // held beats presented again
+  int gen_floor[CONTEXTS];  // oldest generation that may still be presented
+  logic [CONTEXTS-1:0] ready_before = '0;
+
+  always @(negedge clk_i) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < CONTEXTS; c++) held_seq[c] = -1;
+    end else if (m_axis_tvalid_o && int'(m_axis_tdest_o) < CONTEXTS) begin
+      automatic int c = int'(m_axis_tdest_o);
+      automatic int seq = int'(m_axis_tuser_o[LLR_COUNT_W+:SEQ_W]);
+      automatic int gen = epoch_gen[c][int'(m_axis_tuser_o[LLR_COUNT_W+SEQ_W+:EPOCH_W])];
+      if (gen < gen_floor[c]) mismatch(c, seq, "generation after soft reset", 0, gen_floor[c], gen);
+      if (held_seq[c] >= 0 && gen == held_gen[c]) begin
+        if (seq != held_seq[c]) mismatch(c, seq, "held beat", 0, held_seq[c], seq);
+        held_again[c]++;
+      end
+      held_seq[c] = m_axis_tready_i[c] ? -1 : seq;
+      held_gen[c] = gen;
+      if (!m_axis_tready_i[c] && ready_before[c]) held_after_fall[c]++;
+    end
+    ready_before = m_axis_tready_i;
   end
 
   // CHANNEL ANALYSIS

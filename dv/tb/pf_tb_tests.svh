@@ -196,7 +196,13 @@ task automatic test_mid_traffic(bit by_soft_reset);
     channel_start(0, 8, 700, SOURCE_RANDOM);
     for (int i = 0; i < 5; i++) begin
       wait_cycles(150 + 7 * i + 5 * phase);
-      if (by_soft_reset) begin
+      if (by_soft_reset && i == 2) begin
+        // The sink holds the context's head presented while the reset lands
+        sink_mode[0] = SINK_NEVER;
+        wait_cycles(3 * ROUND_SLOTS);
+        soft_reset(0);
+        sink_mode[0] = SINK_ALWAYS;
+      end else if (by_soft_reset) begin
         soft_reset(0);
       end else begin
         cfg.pilot_period = (i % 2 == 0) ? 0 : 64;
@@ -593,8 +599,12 @@ task automatic test_share_4_28();
   expect_counter(1, OFS_CNT_OVERFLOW, "CNT_OVERFLOW", 0);
   if (sb_missing[1] != 0) mismatch(1, in_seq[1], "missing beats", 0, 0, sb_missing[1]);
   for (int c = 0; c < 2; c++) expect_counter(c, OFS_CNT_DROP, "CNT_DROP", 0);
-  $display("pf_tb: %s checked %0d and %0d beats, context 0 dropped %0d at egress", test_name,
-           sb_per_ctx[0], sb_per_ctx[1], sb_missing[0]);
+
+  // Context 0's ready bit falls in the cycle after its beat was chosen
+  if (held_after_fall[0] == 0) $fatal(1, "pf_tb: %s no beat met a ready bit that fell after its selection", test_name);
+  if (held_again[0] == 0) $fatal(1, "pf_tb: %s no held beat was presented again", test_name);
+  $display("pf_tb: %s checked %0d and %0d beats, context 0 dropped %0d at egress and held %0d after its ready fell",
+           test_name, sb_per_ctx[0], sb_per_ctx[1], sb_missing[0], held_after_fall[0]);
 endtask
 
 // Context 0 sends its beats in back-to-back pairs, the largest burst the arrival contract allows.
