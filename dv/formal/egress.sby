@@ -3,8 +3,8 @@ proof
 cover
 
 [options]
-proof: mode bmc
-proof: depth 13
+proof: mode prove
+proof: depth 4
 cover: mode cover
 cover: depth 20
 

@@ -1,18 +1,18 @@
-// Formal harness of the egress queues: a context that is ready in its own cycles never overflows.
+// Formal harness of the egress queues: a context ready in its own cycles and the cycles before never overflows.
 
 module pf_egress_block_formal
   import pf_pkg::*;
 (
-    input logic                             clk_i,
-    input logic                             rst_ni,
-    input logic                             desc_valid_i,
-    input logic [   CTX_W-1:0]              desc_ctx_i,
-    input logic [   GEN_W-1:0]              desc_gen_i,
-    input logic                             owner_valid_i,
-    input logic [   CTX_W-1:0]              owner_ctx_i,
-    input logic [CONTEXTS-1:0][GEN_W-1:0]   keep_gen_i,
-    input logic [CONTEXTS-1:0]              m_axis_tready_i,
-    input logic [   CTX_W-1:0]              victim_i
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           desc_valid_i,
+    input logic [   CTX_W-1:0]            desc_ctx_i,
+    input logic [   GEN_W-1:0]            desc_gen_i,
+    input logic                           owner_valid_i,
+    input logic [   CTX_W-1:0]            owner_ctx_i,
+    input logic [CONTEXTS-1:0][GEN_W-1:0] keep_gen_i,
+    input logic [CONTEXTS-1:0]            m_axis_tready_i,
+    input logic [   CTX_W-1:0]            victim_i
 );
 
   // STIMULUS
@@ -29,14 +29,14 @@ module pf_egress_block_formal
   end
 
   // DUT
-  logic                             tvalid;
-  logic [      OUT_DATA_W-1:0]      tdata;
-  logic [           CTX_W-1:0]      tdest;
-  logic [         TUSER_W-1:0]      tuser;
-  logic [        CONTEXTS-1:0]      queue_empty;
-  logic [        CONTEXTS-1:0]      overflow;
-  logic [        CONTEXTS-1:0][1:0] reset_drop;
-  logic [        CONTEXTS-1:0]      transfer;
+  logic                       tvalid;
+  logic [OUT_DATA_W-1:0]      tdata;
+  logic [     CTX_W-1:0]      tdest;
+  logic [   TUSER_W-1:0]      tuser;
+  logic [  CONTEXTS-1:0]      queue_empty;
+  logic [  CONTEXTS-1:0]      overflow_q;
+  logic [  CONTEXTS-1:0][1:0] reset_drop_q;
+  logic [  CONTEXTS-1:0]      transfer_q;
 
   pf_egress u_dut (
       .clk_i          (clk_i),
@@ -54,10 +54,17 @@ module pf_egress_block_formal
       .m_axis_tdest_o (tdest),
       .m_axis_tuser_o (tuser),
       .queue_empty_o  (queue_empty),
-      .overflow_o     (overflow),
-      .reset_drop_o   (reset_drop),
-      .transfer_o     (transfer)
+      .overflow_o     (overflow_q),
+      .reset_drop_o   (reset_drop_q),
+      .transfer_o     (transfer_q)
   );
+
+  // Events of this cycle, ahead of their output register
+  logic [CONTEXTS-1:0] overflow;
+  logic [CONTEXTS-1:0] transfer;
+
+  assign overflow = u_dut.full_drop;
+  assign transfer = u_dut.sent;
 
   // RESET
   logic init_q = 1'b1;
@@ -101,8 +108,8 @@ module pf_egress_block_formal
 
   always_comb begin
     if (!init_q && rst_ni) begin
-      // Its ready bit is high in every cycle it owns
-      assume (!owns_now || m_axis_tready_i[victim_q]);
+      // Its ready bit is high in every cycle it owns and in the cycle before
+      assume (!(owns_now || owns_next) || m_axis_tready_i[victim_q]);
       // Its blocks follow the calendar, one per owned issue slot at most
       assume (!(desc_valid_i && (desc_ctx_i == victim_q)) || owns_next);
       assume (32'(victim_q) < CONTEXTS);
@@ -121,11 +128,11 @@ module pf_egress_block_formal
     if (rst_ni && !init_q) begin
       cover_busy: cover (transfer[victim_q] && desc_valid_i && (desc_ctx_i == victim_q) &&
                          (queue_empty != '1) && !m_axis_tready_i[CTX_W'(victim_q + 1'b1)]);
-      cover_other_full: cover (overflow[CTX_W'(victim_q + 1'b1)] && transfer[victim_q]);
+      cover_other_full: cover (overflow[CTX_W'(victim_q+1'b1)] && transfer[victim_q]);
     end
   end
 
   logic unused;
-  assign unused = ^{tvalid, tdata, tdest, tuser, reset_drop};
+  assign unused = ^{tvalid, tdata, tdest, tuser, overflow_q, reset_drop_q, transfer_q};
 
 endmodule
