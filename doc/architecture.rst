@@ -354,8 +354,8 @@ indexed by context are ``[CONTEXTS-1:0]``.
 - ``keep_gen_i[c]`` from ``pf_sched``: blocks in flight older than it are
   dropped, and blocks queued when it moves are dropped at the head
 - the ``m_axis_*`` ports of the top
-- ``queue_empty_o[c]``, ``overflow_o[c]``, ``reset_drop_o[c]`` (2 bits),
-  ``transfer_o[c]``
+- ``queue_empty_o[c]``, and the registered events ``overflow_o[c]``,
+  ``reset_drop_o[c]`` (2 bits) and ``transfer_o[c]``
 
 ``pf_regs``:
 
@@ -450,6 +450,47 @@ Demapper
 
 A block holds at most two pilot lanes, so output slot ``j`` takes lane ``j``,
 ``j+1`` or ``j+2``.
+
+Egress
+------
+
+``pf_egress`` holds ``EGRESS_DEPTH`` blocks per context. The LLRs of every
+queued block sit in one RAM, and TUSER, generation and flushed mark sit in
+flops. Each context also keeps its head block's LLRs in a head register, or
+takes them from the RAM output in the cycle after a refill read, so that any
+context can present its head in any cycle. A context that transfers reads its
+next block at once. A context whose head register is empty after a dropped
+stale head goes first and is served within ``CONTEXTS`` cycles.
+
+The owner of each egress cycle comes from the scheduler through a delay line
+of ``EGRESS_OWN_DELAY`` cycles. The ready bits are registered (``ready_q``),
+and the choice of the beat uses only registers:
+
+- the contexts with a block at the head and ``ready_q`` high are eligible;
+- the owner is first among them, then the contexts after the last
+  round-robin grant in order;
+- with none eligible, the owner presents its head anyway.
+
+The beat transfers when the live ready bit of the chosen context is high,
+so ``m_axis_tready_i`` only reaches the queue pointers, the refill read
+address and the event registers. The output mux is driven by the grant, and
+no input reaches an output of the unit in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Logic
+   * - registers to ``m_axis_*``
+     - head present, grant over ``CONTEXTS`` candidates, output mux
+   * - ``m_axis_tready_i`` to registers
+     - one AND per context, pointer and occupancy update, refill address
+   * - ``desc_i`` to registers
+     - arrival decode, generation window, full test, queue write
+
+The transfer, overflow and reset-drop events are registered before they
+leave the unit, so the counters in ``pf_regs`` see each of them one cycle
+after the queue change.
 
 Adaptation
 ----------
