@@ -658,6 +658,12 @@ was in force at that slot. In each cycle:
 3. Otherwise, if the owner's queue holds a block, it is presented.
 4. Otherwise ``m_axis_tvalid_o`` is low.
 
+For these rules a queue holds a block once its head block can be read out.
+The queue memory serves one read per cycle, so the next block of a context
+whose head was dropped by a soft reset, and the next block of a context with
+more than one block queued that transfers while such a read waits, can count
+as held one or more cycles late.
+
 A beat transfers in a cycle in which ``m_axis_tvalid_o`` and the ready bit
 of ``m_axis_tdest_o`` in that same cycle are both high. A beat that does not
 transfer stays at the head of its queue, so a ready bit that falls in the
