@@ -58,4 +58,15 @@ module pf_tb_port_checks #(
       m_axis_tvalid_o |-> !$isunknown({m_axis_tdata_o, m_axis_tdest_o, m_axis_tuser_o}))
     else $error("pf_tb: X on an egress beat");
 
+  // NO PATH FROM AN INPUT TO AN EGRESS OUTPUT
+  // The testbench changes inputs only between clock edges, so an egress output that changes there
+  // follows an input combinationally.
+  realtime last_edge = 0;
+  always @(posedge clk_i) last_edge = $realtime;
+
+  always @(m_axis_tvalid_o, m_axis_tdata_o, m_axis_tdest_o, m_axis_tuser_o) begin
+    if (rst_ni && high_cycles >= 1 && $realtime != last_edge)
+      $error("pf_tb: an egress output changed between clock edges at %0t", $realtime);
+  end
+
 endmodule
