@@ -53,8 +53,13 @@ def main():
         for fields, count in points(data):
             name = fields.get("f", "")
             kind = fields.get("t")
-            if kind == "user":
-                key = (name, int(fields.get("l", 0)), fields.get("o", ""))
+            # Covergroup bins are named by their hierarchy, so the bins of
+            # every test and build list merge.
+            if kind in ("user", "covergroup"):
+                if kind == "covergroup":
+                    key = (fields.get("page", "").rpartition("/")[2], fields.get("h", ""))
+                else:
+                    key = (f"{name}:{fields.get('l', 0)}", fields.get("o", ""))
                 covers[key] = covers.get(key, False) or count > 0
                 continue
             if not name.startswith(args.prefix) or any(fnmatch.fnmatch(name, p) for p in EXCLUDED):
@@ -75,12 +80,13 @@ def main():
     # FIGURES
     line_hit, branch_hit = sum(lines.values()), sum(branches.values())
     cover_hit = sum(covers.values())
-    met = (100.0 * line_hit / len(lines) >= args.target and 100.0 * branch_hit / len(branches) >= args.target)
+    met = all(100.0 * hit >= args.target * total for hit, total in
+              ((line_hit, len(lines)), (branch_hit, len(branches)), (cover_hit, len(covers))) if total)
     summary = [
         f"lines: {line_hit} of {len(lines)} ({percent(line_hit, len(lines))})",
         f"branches: {branch_hit} of {len(branches)} ({percent(branch_hit, len(branches))})",
         f"cover points: {cover_hit} of {len(covers)} ({percent(cover_hit, len(covers))})",
-        f"target: {args.target:g}% of lines and branches, {'met' if met else 'not met'}",
+        f"target: {args.target:g}% of lines, branches and cover points, {'met' if met else 'not met'}",
         f"tests: {len(args.tests) - len(failed)} of {len(args.tests)}" + (f", without {' '.join(failed)}" if failed else ""),
     ]
 
@@ -94,7 +100,7 @@ def main():
         for hits in (file_lines, file_branches):
             cells.append(f"{sum(hits):>6} of {len(hits):<5} {percent(sum(hits), len(hits)):>6}")
         table.append(f"{name:32} {cells[0]} {cells[1]}")
-    unhit = [f"{name}:{number} {label}" for (name, number, label), hit in sorted(covers.items()) if not hit]
+    unhit = [f"{where} {label}" for (where, label), hit in sorted(covers.items()) if not hit]
     holes = [f"{name}:{line} {label}" for (name, line, _, label), hit in
              sorted(branches.items(), key=lambda item: (item[0][0], int(item[0][1] or 0))) if not hit]
 
