@@ -140,6 +140,41 @@ module pf_ctx_store_checks
     end
   end
 
+  // UPDATE TARGETS
+  // An update of the generation in issue targets n + D, where block n was
+  // already issued and ends an update period counted from the restart block.
+  // D and the period are those the restart block carried.
+  logic [CONTEXTS-1:0][     SEQ_W-1:0] restart_seq_q;
+  logic [CONTEXTS-1:0][   DELAY_W-1:0] delay_q;
+  logic [CONTEXTS-1:0][UPD_LOG2_W-1:0] upd_log2_q;
+  logic                                update_current;
+  logic                                update_target_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_seq_q <= '0;
+      delay_q       <= '0;
+      upd_log2_q    <= '0;
+    end else if (issue_i.valid && issue_i.restart) begin
+      restart_seq_q[issue_i.ctx] <= issue_i.seq;
+      delay_q[issue_i.ctx]       <= issue_i.cfg.delay;
+      upd_log2_q[issue_i.ctx]    <= issue_i.cfg.upd_log2;
+    end
+  end
+
+  always_comb begin
+    logic [SEQ_W-1:0] source;
+    logic [SEQ_W-1:0] index;
+    logic [SEQ_W-1:0] period_mask;
+    source           = update_i.target - SEQ_W'(delay_q[update_i.ctx]);
+    index            = source - restart_seq_q[update_i.ctx];
+    period_mask      = (SEQ_W'(1) << upd_log2_q[update_i.ctx]) - SEQ_W'(1);
+    update_current   = update_i.valid && seen_q[update_i.ctx] &&
+        (update_i.gen == last_gen_q[update_i.ctx]);
+    update_target_ok = (((index + SEQ_W'(1)) & period_mask) == '0) &&
+        !seq_after(source, last_seq_q[update_i.ctx]) && (index[SEQ_W-1] == 1'b0);
+  end
+
   // MULTIPLIER TAPS
   taps_t expect_taps;
 
@@ -158,6 +193,7 @@ module pf_ctx_store_checks
   `PF_ASSERT(store_update_room_a, !list_full)
   `PF_ASSERT(store_update_early_a, !update_late)
   `PF_ASSERT(store_update_order_a, !update_order)
+  `PF_ASSERT(store_update_target_a, update_current |-> update_target_ok)
   `PF_ASSERT(store_desc_delay_a, desc_o.valid == expect_valid_q[LAT_STORE-1])
   `PF_ASSERT(store_desc_a, desc_o.valid |-> (desc_o == $past(issue_i, LAT_STORE)))
   `PF_ASSERT(store_taps_a, desc_o.valid |-> (taps_o == expect_taps))

@@ -143,6 +143,18 @@ module pf_egress_checks
     end
   end
 
+  // An owner with a live block at the start of its cycle, and its ready bit
+  // high in that cycle and the one before, transfers in it
+  logic [CONTEXTS-1:0] ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= '0;
+    end else begin
+      ready_q <= m_axis_tready_i;
+    end
+  end
+
   // PROPERTIES
   `PF_ASSERT(egress_transfer_a,
              $onehot0(transfer_o) && ((transfer_o == '0) ||
@@ -156,6 +168,9 @@ module pf_egress_checks
     `PF_ASSERT(egress_stale_count_a, (reset_drop_o[c] - 2'(arrive_stale[c])) <= 2'd1)
     `PF_ASSERT(egress_overflow_a, overflow_o[c] == expect_overflow[c])
     `PF_ASSERT(egress_empty_a, queue_empty_o[c] == (ref_count_q[c] == '0))
+    `PF_ASSERT(egress_owned_transfer_a,
+               (owns_now[c] && m_axis_tready_i[c] && ready_q[c] && (ref_count_q[c] != '0) &&
+                !head_flushed[c] && (keep_gen_i[c] == keep_q[c])) |-> transfer_o[c])
 
     // No blocking by other contexts
     `PF_ASSERT(egress_no_block_a, (behaved_q[c] && !(owns_now[c] && !m_axis_tready_i[c]) &&
