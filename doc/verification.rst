@@ -198,10 +198,58 @@ Coverage
 
 Every test model is built with Verilator line, branch and user coverage.
 ``make coverage`` runs the tests and writes the RTL figures to
-``build/coverage/summary.txt``. Testbench code is left out of the count
-(``dv/pf_coverage.vlt``), and no RTL line is excluded. A test that fails
-leaves no data and is named in the summary. No cover points are declared yet,
-so the report shows 0 of 0 for them.
+``build/coverage/summary.txt``. Testbench code is left out of the line and
+branch count (``dv/pf_coverage.vlt``), and no RTL line is excluded. A test
+that fails leaves no data and is named in the summary. The target is 90% of
+lines, branches and cover points.
+
+The cover points of the test plan are covergroups in ``dv/tb/pf_tb_cover.sv``,
+instantiated in the testbench. They are sampled from the ports and from what
+the testbench knows of its own traffic and the registers it read. Verilator
+counts covergroups with plain crosses only, so the report counts every bin of
+every test from the coverage files, merged by name, and lists the bins never
+hit in ``build/coverage/holes.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Covergroup
+     - Bins
+     - Sampled on
+   * - ``setting_cg``
+     - format by share (4, 16 and 32 slots) by pilot period (off, 40, 256)
+       by code width, 72 crossed
+     - every checked beat, with the configuration of its epoch
+   * - ``slip_cg``
+     - format by step on a data symbol or on a pilot, 8 crossed
+     - each step that a slip test finds corrected
+   * - ``gap_cg``
+     - distance 1 to ``4*R*8``
+     - every beat of a 32-slot context, once per block behind it whose
+       update is pending, up to the ``D`` read from ``LIVE``
+   * - ``commit_cg``
+     - format before by format after, 16 crossed
+     - a format or share commit requested with traffic, past the pilots of
+       a frame
+   * - ``small_large_cg``
+     - ready toggle period 1 to 8
+     - beats of a 4-slot context with a toggling sink beside a 28-slot one
+   * - ``saturation_cg``
+     - format
+     - beats of a context fed full-scale samples
+   * - ``event_cg``
+     - egress overflow, drain with blocks queued, global reset in traffic,
+       soft reset in traffic, soft reset with the head presented, first beat
+       after a soft reset
+     - the testbench's tasks
+   * - ``ports_cg``
+     - bad TDEST, APB error on a read and on a write, first cycle after the
+       global reset with a beat, an APB setup read or write, or an APB access
+     - the ports, every cycle
+   * - ``egress_cg``
+     - presented beat by its ready bit in the cycle before and now, TVALID
+       falling after a beat that did not transfer
+     - the ports, every cycle
 
 Long runs
 ---------

@@ -1,4 +1,5 @@
 +incdir+dv/tb
 dv/tb/pf_tb_pkg.sv
 dv/tb/pf_tb_port_checks.sv
+dv/tb/pf_tb_cover.sv
 dv/tb/pf_tb.sv

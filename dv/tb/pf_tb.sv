@@ -50,6 +50,27 @@ module pf_tb;
       .*
   );
 
+  // COVER POINTS
+  pf_tb_cover #(
+      .CONTEXTS (CONTEXTS),
+      .CTX_W    (CTX_W),
+      .MAX_DELAY(4 * UPDATE_ROUNDS * GROUPS)
+  ) u_cover (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .s_axis_tvalid_i(s_axis_tvalid_i),
+      .s_axis_tready_o(s_axis_tready_o),
+      .s_axis_tdest_i (s_axis_tdest_i),
+      .m_axis_tvalid_o(m_axis_tvalid_o),
+      .m_axis_tready_i(m_axis_tready_i),
+      .m_axis_tdest_o (m_axis_tdest_o),
+      .psel_i         (psel_i),
+      .penable_i      (penable_i),
+      .pwrite_i       (pwrite_i),
+      .pready_o       (pready_o),
+      .pslverr_o      (pslverr_o)
+  );
+
   // CLOCK AND WATCHDOG
   always #5 clk_i = ~clk_i;
 
@@ -126,6 +147,9 @@ module pf_tb;
   int epoch_now[CONTEXTS];
   int gen_now[CONTEXTS];
   bit accepting[CONTEXTS];
+  int epoch_delay[CONTEXTS][256];  // D from LIVE, -1 until read
+  logic [31:0] live_last[CONTEXTS];
+  bit soft_reset_seen[CONTEXTS];  // no beat yet since the last soft reset
 
   task automatic history_reset();
     for (int c = 0; c < CONTEXTS; c++) begin
@@ -135,6 +159,8 @@ module pf_tb;
       accepting[c] = 1'b0;
       for (int i = 0; i < 4; i++) epoch_cfg[c][0][i] = cfg_word(active_cfg[c], i);
       epoch_gen[c][0] = 0;
+      for (int e = 0; e < 256; e++) epoch_delay[c][e] = -1;
+      soft_reset_seen[c] = 1'b0;
     end
   endtask
 
@@ -153,6 +179,8 @@ module pf_tb;
   task automatic check_epoch(int ctx);
     logic [31:0] live;
     apb_read(ctx_addr(ctx, OFS_LIVE), live);
+    live_last[ctx] = live;
+    epoch_delay[ctx][epoch_now[ctx]] = int'(live[30:24]);
     if (int'(live[15:8]) != epoch_now[ctx])
       $fatal(1, "pf_tb: context %0d epoch %0d after the request, expected %0d", ctx, live[15:8],
              epoch_now[ctx]);
@@ -165,6 +193,7 @@ module pf_tb;
   // egress before the poll below sees the request applied.
   task automatic prepare_epoch(int ctx, cfg_t cfg, bit restarts);
     int next = (epoch_now[ctx] + 1) % 256;
+    epoch_delay[ctx][next] = -1;
     for (int i = 0; i < 4; i++) epoch_cfg[ctx][next][i] = cfg_word(cfg, i);
     epoch_gen[ctx][next] = gen_now[ctx] + int'(restarts);
   endtask
@@ -182,6 +211,7 @@ module pf_tb;
     for (int i = 0; i < 4; i++) apb_write(ctx_addr(ctx, OFS_CFG0 + 12'(4 * i)), cfg_word(cfg, i));
     apb_write(ctx_addr(ctx, OFS_STATUS), 32'h8);
     if (!expect_reject) prepare_epoch(ctx, cfg, restarts);
+    if (!expect_reject) cover_commit(ctx, cfg);
     apb_write(ctx_addr(ctx, OFS_CONTROL), 32'h1);
     wait_applied(ctx, 0);
     apb_read(ctx_addr(ctx, OFS_STATUS), status);
@@ -189,11 +219,14 @@ module pf_tb;
       $fatal(1, "pf_tb: context %0d commit rejected %0d, expected %0d", ctx, status[3], expect_reject);
     if (!expect_reject) enter_epoch(ctx, cfg, restarts);
     check_epoch(ctx);
+    if (!expect_reject && cfg.groups == 0 && live_last[ctx][0]) u_cover.event_seen(u_cover.EV_DRAIN_QUEUED);
     accepting[ctx] = active_cfg[ctx].groups != 0;
   endtask
 
   task automatic soft_reset(int ctx);
     prepare_epoch(ctx, active_cfg[ctx], 1'b1);
+    if (!channels_idle()) u_cover.event_seen(u_cover.EV_SOFT_RESET_TRAFFIC);
+    soft_reset_seen[ctx] = 1'b1;
     apb_write(ctx_addr(ctx, OFS_CONTROL), 32'h2);
     wait_applied(ctx, 1);
     enter_epoch(ctx, active_cfg[ctx], 1'b1);
@@ -381,6 +414,13 @@ module pf_tb;
     end
   end
 
+  // A format or share commit requested while the context's pilot frame is past its pilots
+  function automatic void cover_commit(int ctx, cfg_t cfg);
+    if ((cfg.format != active_cfg[ctx].format || cfg.groups != active_cfg[ctx].groups) && cfg.groups != 0 &&
+        active_cfg[ctx].pilot_period != 0 && ch_left[ctx] > 0 && ch_symbol[ctx] % active_cfg[ctx].pilot_period >= 2)
+      u_cover.commit_mid_frame(active_cfg[ctx].format, cfg.format);
+  endfunction
+
   function automatic bit channels_idle();
     for (int c = 0; c < CONTEXTS; c++) if (ch_left[c] > 0) return 1'b0;
     return 1'b1;
@@ -476,6 +516,7 @@ module pf_tb;
   int misaligned = 0;
 
   task automatic scoreboard_reset();
+    if (!channels_idle()) u_cover.event_seen(u_cover.EV_GLOBAL_RESET_TRAFFIC);
     for (int c = 0; c < CONTEXTS; c++) begin
       in_seq[c] = 0;
       in_drops[c] = 0;
@@ -593,9 +634,37 @@ module pf_tb;
       sb_lock_symbols[ctx] = longint'(seq_ahead(sb_restart_seq[ctx], seq) + 1) * P;
 
     if (analyze && ctx == 0) analyze_beat(seq, count, data, lock, int'(epoch_cfg[ctx][epoch][0] & 3));
+    cover_beat(ctx, seq, epoch, restart);
     sb_lock[ctx] = lock;
     sb_checked++;
     sb_per_ctx[ctx]++;
+  endfunction
+
+  // Cover points of a checked beat. Back-to-back distances count from each
+  // block whose update is still pending, up to the D read from LIVE.
+  function automatic void cover_beat(int ctx, int seq, int epoch, bit restart);
+    logic [31:0] word0 = epoch_cfg[ctx][epoch][0];
+    logic [31:0] word1 = epoch_cfg[ctx][epoch][1];
+    int format = int'(word0[1:0]);
+    int groups = int'(word0[7:4]);
+    int period = int'(word0[16:8]);
+    int delay = epoch_delay[ctx][epoch];
+    int period_blocks = 1 << word1[2:0];
+    u_cover.setting(format, groups, period, int'(word0[20]));
+    if (groups == GROUPS && word1[15] && delay > 0) begin
+      int block = seq_ahead(sb_restart_seq[ctx], seq);
+      for (int last = (block / period_blocks) * period_blocks - 1; last >= 0 && block - last <= delay;
+           last -= period_blocks)
+        u_cover.gap(block - last);
+    end
+    if (ch_source[ctx] == SOURCE_FULL_SCALE) u_cover.saturation(format);
+    if (restart && soft_reset_seen[ctx]) begin
+      u_cover.event_seen(u_cover.EV_FIRST_BEAT_AFTER_SOFT_RESET);
+      soft_reset_seen[ctx] = 1'b0;
+    end
+    if (groups == 1 && sink_mode[ctx] == SINK_TOGGLE)
+      for (int c = 0; c < CONTEXTS; c++)
+        if (c != ctx && active_cfg[c].groups == 7) u_cover.small_beside_large(sink_period[ctx]);
   endfunction
 
   // EGRESS MONITOR
@@ -715,6 +784,7 @@ module pf_tb;
       sb_missing[c] += tail;
       sb_next[c] = in_seq[c];
       if (drop < in_drops[c]) mismatch(c, in_seq[c], "CNT_DROP", 0, in_drops[c], drop);
+      if (overflow != 0) u_cover.event_seen(u_cover.EV_OVERFLOW);
       if (sb_missing[c] != overflow + reset_drop + drop - in_drops[c])
         mismatch(c, in_seq[c], "missing beats", 0, overflow + reset_drop + drop - in_drops[c],
                  sb_missing[c]);

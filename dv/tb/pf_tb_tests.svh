@@ -100,6 +100,7 @@ task automatic test_slips();
     $display("pf_tb: slip at symbol %0d: %0d bit errors before symbol %0d, %0d after", slips[i],
              errors_between(slips[i], from), from, errors);
     if (errors != 0) $fatal(1, "pf_tb: slip at symbol %0d not corrected within two pilot periods", slips[i]);
+    u_cover.slip(FORMAT_QPSK, int'(bits_pilot[slips[i]]));
   end
   if (errors_between(lock_symbol, slips[0]) != 0) $fatal(1, "pf_tb: bit errors before the first slip");
   apb_read(ctx_addr(0, OFS_CNT_SLIP), value);
@@ -893,6 +894,7 @@ task automatic test_slips_formats();
       if (errors != 0)
         $fatal(1, "pf_tb: %s %s slip at symbol %0d not corrected within two pilot periods", test_name,
                format_name(format), slips[i]);
+      u_cover.slip(format, int'(bits_pilot[slips[i]]));
     end
     if (errors_between(lock_symbol, slips[0]) != 0)
       $fatal(1, "pf_tb: %s %s bit errors before the first slip", test_name, format_name(format));
