@@ -38,9 +38,11 @@ are bound into every top-level run.
    * - ``pilots_off``, ``pilot_40``, ``pilot_90``, ``pilot_100``, ``pilot_256``
      - frame lock at every kind of period, lock time printed, pilot lanes
        removed at the right places
-   * - ``slips``
-     - injected 90-degree steps, one on a pilot, each corrected within two
-       pilot periods
+   * - ``slips``, ``slips_data_symbol``
+     - injected 90-degree steps, each corrected within two pilot periods.
+       ``slips`` steps at symbols 3001 and 6000, which are the second and the
+       first pilot of their frames, and ``slips_data_symbol`` at 3005, a data
+       symbol, and 6000
    * - ``saturation``
      - full-scale input with clipping
    * - ``backpressure_random``, ``backpressure_long``
@@ -90,7 +92,7 @@ are bound into every top-level run.
        where pilots are on, no lock where they are off, and no bit error on
        context 0 of each pass
    * - ``slips_formats``
-     - two quarter-turn steps per format, the second on a pilot, none left
+     - two quarter-turn steps per format, both on pilots, none left
        uncorrected two pilot periods after the step, and ``CNT_SLIP`` equal to
        the model's count
    * - ``saturation_16qam``
@@ -115,6 +117,19 @@ are bound into every top-level run.
        format is applied
    * - ``vector_run_example``
      - a short DP-QPSK channel run at 16 dB through ``vector_run``
+   * - ``props_formats_soft_reset``
+     - one context commits through all 16 ordered pairs of formats in mid
+       frame, its share moving between 4 and 8 slots so that ``D`` changes
+       with each restart, then takes full-scale input and a soft reset in each
+       format, with the bound checkers on. A global reset follows every six
+       restarts, below the generation count of ``generation_wrap``. It also
+       runs on the simulator
+   * - ``settings_sweep``
+     - the 72 settings of ``formats_shares`` for 32 blocks each, checked
+       against the model only, so that every setting is reached
+   * - ``generation_wrap``
+     - 17 restarting commits in traffic take a context through every
+       generation value, and no commit drops a block at egress
 
 The tests that need a format other than DP-QPSK are in ``KNOWN_FAIL`` until
 those formats are built. Their own source gives ``L`` 32 ADC units in every
@@ -165,7 +180,9 @@ Formal proofs
 -------------
 
 ``make formal`` runs SymbiYosys on the min build. Data widths the properties
-do not depend on are tied off (``dv/formal/README.rst`` lists them).
+do not depend on are tied off (``dv/formal/README.rst`` lists them). Each
+property is also written as concurrent assertions in the checker modules of
+``dv/formal``, which every top-level test binds into the engine.
 
 .. list-table::
    :header-rows: 1

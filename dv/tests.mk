@@ -122,6 +122,23 @@ TESTS += $(PF_TB_FORMAT_TESTS) vector_run_example
 # mode loses its lock. Every one of them is bit-exact against the model.
 KNOWN_FAIL += formats_shares formats_shares_min formats_shares_max slips_formats update_delay_corner format_reconfig
 
+# PROPERTIES AND COVER POINTS
+$(foreach t,props_formats_soft_reset settings_sweep generation_wrap,\
+  $(eval $(call pf_tb_test,$(t),$(t),rtl/pf_build_min.f)))
+TESTS += props_formats_soft_reset settings_sweep generation_wrap
+SIM_TESTS += props_formats_soft_reset
+
+# The first step of the slips files lands on the second pilot of a frame (3001 is 1 modulo 40), so
+# this run puts it on a data symbol.
+$(eval $(call pf_tb_vectors,slips_data_symbol,--syms-per-block 8 --blocks 1200 --pilot-period 40 --slips 3005 6000))
+$(eval $(call pf_tb_test,slips_data_symbol,slips_data_symbol,rtl/pf_build_min.f,$(call PF_TB_VECTORS,slips_data_symbol),\
+  $(call PF_TB_VECTOR_FILE,slips_data_symbol)))
+TESTS += slips_data_symbol
+
+# Known failure: restarting commits past the eighth generation drop every block of the context
+# at egress.
+KNOWN_FAIL += generation_wrap
+
 # MODEL SELF-CHECK
 .PHONY: pf_model_selftest
 pf_model_selftest: $(wildcard dv/model/*.cpp dv/model/*.h)

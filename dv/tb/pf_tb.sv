@@ -662,9 +662,10 @@ module pf_tb;
       u_cover.event_seen(u_cover.EV_FIRST_BEAT_AFTER_SOFT_RESET);
       soft_reset_seen[ctx] = 1'b0;
     end
-    if (groups == 1 && sink_mode[ctx] == SINK_TOGGLE)
-      for (int c = 0; c < CONTEXTS; c++)
-        if (c != ctx && active_cfg[c].groups == 7) u_cover.small_beside_large(sink_period[ctx]);
+    for (int lone = 0; lone < CONTEXTS; lone++)
+      for (int wide = 0; wide < CONTEXTS; wide++)
+        if (active_cfg[lone].groups == 1 && active_cfg[wide].groups == 7 && sink_mode[lone] == SINK_TOGGLE)
+          u_cover.small_beside_large(sink_period[lone]);
   endfunction
 
   // EGRESS MONITOR

@@ -83,9 +83,10 @@ task automatic test_accuracy();
            errors_between(0, 1 << 30), bits);
 endtask
 
-task automatic test_slips();
+// Symbol 3001 is the second pilot of its frame, and 3005 a data symbol
+task automatic test_slips(int first);
   int period = 40;
-  int slips[$] = '{3001, 6000};  // the second lands on a pilot
+  int slips[$] = '{first, 6000};  // the second lands on a pilot
   logic [31:0] value;
   cfg_t cfg = cfg_default();
   cfg.groups = 8;
@@ -1151,6 +1152,141 @@ task automatic test_vector_run();
            errors, bits_checked);
 endtask
 
+// PROPERTIES ACROSS FORMATS
+// Context 0 commits through every ordered pair of formats in mid frame, its
+// share moving between 4 and 8 slots so that D changes with each restart,
+// beside a DP-8-QAM context. Then each format takes full-scale input and a
+// soft reset in traffic. The checkers bound into the engine run throughout.
+// A global reset comes after at most six restarts, so that no run reaches the
+// ninth generation, which generation_wrap covers.
+task automatic props_start(int format);
+  commit(1, cfg_format(FORMAT_8QAM, 1, 40));
+  commit(0, cfg_format(format, 1, 40));
+  channel_start(0, 4, 1 << 20, SOURCE_RANDOM, 1);
+  channel_start(1, 4, 1 << 20, SOURCE_RANDOM, 2);
+  wait_cycles(300);
+endtask
+
+task automatic props_stop(bit soft_reset_done);
+  for (int c = 0; c < 2; c++) ch_left[c] = 0;
+  drain_and_account(soft_reset_done);
+  if (sb_missing[1] != 0) mismatch(1, in_seq[1], "missing beats", 0, 0, sb_missing[1]);
+  for (int c = 0; c < 2; c++) expect_counter(c, OFS_CNT_OVERFLOW, "CNT_OVERFLOW", 0);
+  expect_counter(1, OFS_CNT_DROP, "CNT_DROP", 0);
+  if (!soft_reset_done) expect_counter(0, OFS_CNT_RESET_DROP, "CNT_RESET_DROP", 0);
+endtask
+
+task automatic test_props_formats_soft_reset();
+  int order[17] = '{0, 0, 1, 1, 2, 2, 3, 3, 0, 2, 0, 3, 1, 3, 2, 1, 0};
+  int period = 40;
+  int lost = 0;
+  cfg_t cfg = cfg_format(order[0], 1, period);
+  if (CONTEXTS < 2) $fatal(1, "pf_tb: %s needs two contexts", test_name);
+  props_start(order[0]);
+
+  // FORMAT PAIRS
+  for (int i = 1; i < $size(order); i++) begin
+    int groups = (i % 2 == 1) ? 2 : 1;
+    if (i % 6 == 0) begin
+      props_stop(1'b0);
+      start_test();
+      props_start(order[i-1]);
+      cfg = active_cfg[0];
+    end
+    // The rate falls a round before a smaller share applies
+    if (groups < cfg.groups) begin
+      ch_slots[0] = 4 * groups;
+      wait_cycles(2 * ROUND_SLOTS);
+    end
+    while (ch_symbol[0] % period < 8 || ch_symbol[0] % period >= 24) wait_cycles(1);
+    cfg = cfg_format(order[i], groups, period);
+    commit(0, cfg);
+    ch_format[0] = order[i];
+    ch_slots[0] = 4 * groups;
+    wait_cycles(250);
+  end
+  props_stop(1'b0);
+
+  // FULL SCALE AND SOFT RESET PER FORMAT
+  foreach (FORMAT_ORDER[f]) begin
+    start_test();
+    props_start(FORMAT_ORDER[f]);
+    ch_format[0] = FORMAT_ORDER[f];
+    ch_source[0] = SOURCE_FULL_SCALE;
+    wait_cycles(120);
+    ch_source[0] = SOURCE_RANDOM;
+    soft_reset(0);
+    wait_cycles(200);
+    props_stop(1'b1);
+    lost += sb_missing[0];
+  end
+  $display("pf_tb: %s %0d beats checked, context 0 lost %0d beats to its soft resets", test_name, sb_checked, lost);
+endtask
+
+// GENERATION WRAP
+// Seventeen restarting commits in traffic, each changing only the pilot
+// period, so the context's generation passes every value. A commit drops no
+// block at egress.
+task automatic test_generation_wrap();
+  cfg_t cfg = random_cfg(1);
+  logic [31:0] value;
+  commit(0, cfg);
+  channel_start(0, 4, 1 << 20, SOURCE_RANDOM, 1);
+  for (int i = 0; i < 17; i++) begin
+    wait_cycles(150);
+    cfg.pilot_period = (i % 2 == 0) ? 48 : 64;
+    commit(0, cfg);
+    apb_read(ctx_addr(0, OFS_CNT_RESET_DROP), value);
+    if (value[15:0] != 0)
+      $fatal(1, "pf_tb: %s %0d blocks dropped at egress by the commit to generation %0d", test_name, value[15:0],
+             gen_now[0]);
+  end
+  wait_cycles(150);
+  ch_left[0] = 0;
+  drain_and_account();
+endtask
+
+// SETTINGS SWEEP
+// Every format on 4, 16 and 32 slots, with pilots off, at period 40 and at
+// period 256, with both code widths, for a few dozen blocks each. The beats
+// are checked against the model only, so the run reaches every setting.
+task automatic test_settings_sweep();
+  int shares[3] = '{8, 4, 1};  // groups
+  int periods[3] = '{0, 40, 256};
+  format_run_t pending[$];
+  format_run_t pass_runs[$];
+  int passes = 0;
+  foreach (shares[s])
+    foreach (FORMAT_ORDER[f])
+      foreach (periods[i])
+        for (int width4 = 0; width4 < 2; width4++)
+          pending.push_back('{FORMAT_ORDER[f], shares[s], periods[i], width4});
+  while (pending.size() > 0) begin
+    int used = 0;
+    pass_runs.delete();
+    for (int i = 0; i < pending.size(); i++) begin
+      if (pass_runs.size() < CONTEXTS && used + pending[i].groups <= 8) begin
+        used += pending[i].groups;
+        pass_runs.push_back(pending[i]);
+        pending.delete(i);
+        i--;
+      end
+    end
+    if (passes > 0) start_test();
+    foreach (pass_runs[c]) begin
+      cfg_t cfg = cfg_format(pass_runs[c].format, pass_runs[c].groups, pass_runs[c].period);
+      cfg.llr_width4 = pass_runs[c].width4;
+      cfg.cma_periods = 2;
+      cfg.rde = (pass_runs[c].format + pass_runs[c].groups) % 2;
+      commit(c, cfg);
+    end
+    foreach (pass_runs[c]) channel_start(c, 4 * pass_runs[c].groups, 32, SOURCE_RANDOM, c + passes);
+    drain_and_account();
+    passes++;
+  end
+  $display("pf_tb: %s ran 72 settings in %0d passes, %0d beats checked", test_name, passes, sb_checked);
+endtask
+
 // TEST SELECTION
 initial begin
   void'($value$plusargs("test=%s", test_name));
@@ -1172,6 +1308,8 @@ initial begin
     "commit_share_format_stalled": cycle_budget = 40000;
     "format_registers": cycle_budget = 5000;
     "vector_run": cycle_budget = 1000000;
+    "props_formats_soft_reset": cycle_budget = 40000;
+    "settings_sweep": cycle_budget = 80000;
     default: cycle_budget = 40000;
   endcase
   void'($value$plusargs("cycles=%d", cycle_budget));
@@ -1183,7 +1321,7 @@ initial begin
     "pilots_off": test_pilots(0);
     "pilot_40": test_pilots(40);
     "pilot_256": test_pilots(256);
-    "slips": test_slips();
+    "slips": test_slips(3001);
     "accuracy": test_accuracy();
     "saturation": test_saturation(FORMAT_QPSK);
     "backpressure_random": test_backpressure(1'b0);
@@ -1219,6 +1357,10 @@ initial begin
     "commit_share_format_stalled": test_commit_stalled();
     "format_registers": test_format_registers();
     "vector_run": test_vector_run();
+    "props_formats_soft_reset": test_props_formats_soft_reset();
+    "settings_sweep": test_settings_sweep();
+    "generation_wrap": test_generation_wrap();
+    "slips_data_symbol": test_slips(3005);
     default: $fatal(1, "pf_tb: unknown test %s", test_name);
   endcase
   pass();
