@@ -130,6 +130,38 @@ are bound into every top-level run.
    * - ``generation_wrap``
      - 17 restarting commits in traffic take a context through every
        generation value, and no commit drops a block at egress
+   * - ``egress_ready_fall``, ``egress_ready_rise``
+     - a ready bit that falls, or rises, in the cycle after the selection
+       (egress rule checks below)
+   * - ``egress_4_28``
+     - a 4-slot context whose ready toggles at every period from 1 to 8
+       beside an always-ready 28-slot context that never drops
+   * - ``egress_soft_reset_presented``
+     - a soft reset applied while the context's full queue starts to drain,
+       with the sink turning ready at every offset from -8 to +8 cycles of
+       the round start that applies it; every beat is delivered or counted,
+       never both
+   * - ``egress_full_calendar_1``, ``egress_full_calendar_8``
+     - a full calendar of one context at 32 slots, and of eight at 4 slots,
+       with every sink always ready and no overflow
+   * - ``egress_valid_fall``
+     - a ready bit low for one cycle in eight, at each phase, beside an
+       underrunning context, so that TVALID falls without a transfer
+
+The egress tests follow the changed egress rule, in which the beat of cycle
+``t`` is selected from the queues and the ready bits of cycle ``t-1``, and
+transfers when the live ready bit of its TDEST is high. A monitor in the
+testbench checks at the ports that a context presented with its ready bit
+low in the cycle before owns the cycle, and that a beat that did not transfer
+is the next one its context presents unless that one is of a later
+generation. The owner of a cycle comes from ``ROUND``, ``LATENCY`` and the
+group registers. A probe inverts every ready bit shortly after the falling
+edge and restores it before the rising edge, and fails the test if any
+``m_axis`` output changes meanwhile. ``+rule_live=1 +rule_probe=0`` judge the
+owner check on the live ready bits instead and turn the probe off, which is
+the rule the engine follows today. The port checks have no AXI4-Stream hold
+check, because a beat that does not transfer may be replaced, or TVALID may
+fall, when its ready bit falls after the selection.
 
 The tests that need a format other than DP-QPSK are in ``KNOWN_FAIL`` until
 those formats are built. Their own source gives ``L`` 32 ADC units in every

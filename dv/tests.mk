@@ -122,10 +122,15 @@ TESTS += $(PF_TB_FORMAT_TESTS) vector_run_example
 # mode loses its lock. Every one of them is bit-exact against the model.
 KNOWN_FAIL += formats_shares formats_shares_min formats_shares_max slips_formats update_delay_corner format_reconfig
 
-# PROPERTIES AND COVER POINTS
-$(foreach t,props_formats_soft_reset settings_sweep generation_wrap,\
+# EGRESS RULE, PROPERTIES AND COVER POINTS
+# The egress tests check the changed egress rule (selection from the ready bits
+# of the cycle before, no path from m_axis_tready_i to the m_axis outputs), and
+# fail until the engine follows it.
+PF_TB_EGRESS_TESTS := egress_ready_fall egress_ready_rise egress_4_28 egress_soft_reset_presented egress_valid_fall
+$(foreach t,props_formats_soft_reset settings_sweep generation_wrap $(PF_TB_EGRESS_TESTS),\
   $(eval $(call pf_tb_test,$(t),$(t),rtl/pf_build_min.f)))
-TESTS += props_formats_soft_reset settings_sweep generation_wrap
+$(foreach t,egress_full_calendar_1 egress_full_calendar_8,$(eval $(call pf_tb_test,$(t),$(t),rtl/pf_build_default.f)))
+TESTS += props_formats_soft_reset settings_sweep generation_wrap $(PF_TB_EGRESS_TESTS) egress_full_calendar_1 egress_full_calendar_8
 SIM_TESTS += props_formats_soft_reset
 
 # The first step of the slips files lands on the second pilot of a frame (3001 is 1 modulo 40), so
@@ -135,9 +140,9 @@ $(eval $(call pf_tb_test,slips_data_symbol,slips_data_symbol,rtl/pf_build_min.f,
   $(call PF_TB_VECTOR_FILE,slips_data_symbol)))
 TESTS += slips_data_symbol
 
-# Known failure: restarting commits past the eighth generation drop every block of the context
-# at egress.
-KNOWN_FAIL += generation_wrap
+# Known failures: restarting commits past the eighth generation drop every block of the context
+# at egress, and the egress tests wait for the engine to follow the registered-ready rule.
+KNOWN_FAIL += generation_wrap $(PF_TB_EGRESS_TESTS)
 
 # MODEL SELF-CHECK
 .PHONY: pf_model_selftest

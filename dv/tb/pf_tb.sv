@@ -433,9 +433,11 @@ module pf_tb;
   localparam int SINK_STALL = 2;
   localparam int SINK_NEVER = 3;
   localparam int SINK_TOGGLE = 4;
+  localparam int SINK_PULSE = 5;
   int sink_mode[CONTEXTS];
   int sink_percent[CONTEXTS];
   int sink_period[CONTEXTS];  // cycles high, then as many low
+  int sink_phase[CONTEXTS];  // the one low cycle of each period of a pulse
   longint unsigned sink_stall_from[CONTEXTS];
   longint unsigned sink_stall_to[CONTEXTS];
 
@@ -449,6 +451,7 @@ module pf_tb;
           SINK_RANDOM: m_axis_tready_i[c] = ($urandom % 100) < sink_percent[c];
           SINK_STALL: m_axis_tready_i[c] = !(cycle >= sink_stall_from[c] && cycle < sink_stall_to[c]);
           SINK_TOGGLE: m_axis_tready_i[c] = (cycle / longint'(sink_period[c])) % 2 == 0;
+          SINK_PULSE: m_axis_tready_i[c] = (cycle % longint'(sink_period[c])) != longint'(sink_phase[c]);
           default: m_axis_tready_i[c] = 1'b0;
         endcase
       end

@@ -29,7 +29,9 @@ module pf_tb_cover #(
   // PORTS
   // Values are passed to sample(), so each bin sees the ports as they were
   // at the falling edge.
-  covergroup ports_cg with function sample (int bad_tdest, int apb_error, int first_beat, int first_apb);
+  covergroup ports_cg with function sample (
+      int bad_tdest, int apb_error, int first_beat, int first_apb
+  );
     bad_tdest_cp: coverpoint bad_tdest {bins dropped = {1};}
     apb_error_cp: coverpoint apb_error {bins read = {0}; bins write = {1};}
     first_beat_cp: coverpoint first_beat {bins beat = {1};}

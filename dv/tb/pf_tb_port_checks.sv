@@ -54,6 +54,9 @@ module pf_tb_port_checks #(
       s_axis_tready_o |-> !$isunknown({m_axis_tvalid_o, pready_o, pslverr_o, prdata_o, irq_o}))
     else $error("pf_tb: X on a control output out of reset");
 
+  // There is no AXI4-Stream hold check on the egress beat. A beat that does
+  // not transfer may be replaced by another context's, or TVALID may fall,
+  // when the ready bit of its TDEST falls after the beat was selected.
   beat_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
       m_axis_tvalid_o |-> !$isunknown({m_axis_tdata_o, m_axis_tdest_o, m_axis_tuser_o}))
     else $error("pf_tb: X on an egress beat");
