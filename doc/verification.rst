@@ -38,9 +38,11 @@ are bound into every top-level run and into the context store bench.
    * - ``pilots_off``, ``pilot_40``, ``pilot_90``, ``pilot_100``, ``pilot_256``
      - frame lock at every kind of period, lock time printed, pilot lanes
        removed at the right places
-   * - ``slips``
-     - injected 90-degree steps, one on a pilot, each corrected within two
-       pilot periods
+   * - ``slips``, ``slips_data_symbol``
+     - injected 90-degree steps, each corrected within two pilot periods.
+       ``slips`` steps at symbols 3001 and 6000, which are the second and the
+       first pilot of their frames, and ``slips_data_symbol`` at 3005, a data
+       symbol, and 6000
    * - ``saturation``
      - full-scale input with clipping
    * - ``backpressure_random``, ``backpressure_long``
@@ -90,7 +92,7 @@ are bound into every top-level run and into the context store bench.
        where pilots are on, no lock where they are off, and no bit error on
        context 0 of each pass
    * - ``slips_formats``
-     - two quarter-turn steps per format, the second on a pilot, none left
+     - two quarter-turn steps per format, both on pilots, none left
        uncorrected two pilot periods after the step, and ``CNT_SLIP`` equal to
        the model's count
    * - ``saturation_16qam``
@@ -115,6 +117,51 @@ are bound into every top-level run and into the context store bench.
        format is applied
    * - ``vector_run_example``
      - a short DP-QPSK channel run at 16 dB through ``vector_run``
+   * - ``props_formats_soft_reset``
+     - one context commits through all 16 ordered pairs of formats in mid
+       frame, its share moving between 4 and 8 slots so that ``D`` changes
+       with each restart, then takes full-scale input and a soft reset in each
+       format, with the bound checkers on. A global reset follows every six
+       restarts, below the generation count of ``generation_wrap``. It also
+       runs on the simulator
+   * - ``settings_sweep``
+     - the 72 settings of ``formats_shares`` for 32 blocks each, checked
+       against the model only, so that every setting is reached
+   * - ``generation_wrap``
+     - 17 restarting commits in traffic take a context through every
+       generation value, and no commit drops a block at egress
+   * - ``egress_ready_fall``, ``egress_ready_rise``
+     - a ready bit that falls, or rises, in the cycle after the selection
+       (egress rule checks below)
+   * - ``egress_4_28``
+     - a 4-slot context whose ready toggles at every period from 1 to 8
+       beside an always-ready 28-slot context that never drops
+   * - ``egress_soft_reset_presented``
+     - a soft reset applied while the context's full queue starts to drain,
+       with the sink turning ready at every offset from -8 to +8 cycles of
+       the round start that applies it; every beat is delivered or counted,
+       never both
+   * - ``egress_full_calendar_1``, ``egress_full_calendar_8``
+     - a full calendar of one context at 32 slots, and of eight at 4 slots,
+       with every sink always ready and no overflow
+   * - ``egress_valid_fall``
+     - a ready bit low for one cycle in eight, at each phase, beside an
+       underrunning context, so that TVALID falls without a transfer
+
+The egress tests follow the changed egress rule, in which the beat of cycle
+``t`` is selected from the queues and the ready bits of cycle ``t-1``, and
+transfers when the live ready bit of its TDEST is high. A monitor in the
+testbench checks at the ports that a context presented with its ready bit
+low in the cycle before owns the cycle, and that a beat that did not transfer
+is the next one its context presents unless that one is of a later
+generation. The owner of a cycle comes from ``ROUND``, ``LATENCY`` and the
+group registers. A probe inverts every ready bit shortly after the falling
+edge and restores it before the rising edge, and fails the test if any
+``m_axis`` output changes meanwhile. ``+rule_live=1 +rule_probe=0`` judge the
+owner check on the live ready bits instead and turn the probe off, which is
+the rule the engine follows today. The port checks have no AXI4-Stream hold
+check, because a beat that does not transfer may be replaced, or TVALID may
+fall, when its ready bit falls after the selection.
 
 The tests that need a format other than DP-QPSK are in ``KNOWN_FAIL`` until
 those formats are built. Their own source gives ``L`` 32 ADC units in every
@@ -168,7 +215,9 @@ Formal proofs
 -------------
 
 ``make formal`` runs SymbiYosys on the min build. Data widths the properties
-do not depend on are tied off (``dv/formal/README.rst`` lists them).
+do not depend on are tied off (``dv/formal/README.rst`` lists them). Each
+property is also written as concurrent assertions in the checker modules of
+``dv/formal``, which every top-level test binds into the engine.
 
 .. list-table::
    :header-rows: 1
@@ -201,10 +250,58 @@ Coverage
 
 Every test model is built with Verilator line, branch and user coverage.
 ``make coverage`` runs the tests and writes the RTL figures to
-``build/coverage/summary.txt``. Testbench code is left out of the count
-(``dv/pf_coverage.vlt``), and no RTL line is excluded. A test that fails
-leaves no data and is named in the summary. No cover points are declared yet,
-so the report shows 0 of 0 for them.
+``build/coverage/summary.txt``. Testbench code is left out of the line and
+branch count (``dv/pf_coverage.vlt``), and no RTL line is excluded. A test
+that fails leaves no data and is named in the summary. The target is 90% of
+lines, branches and cover points.
+
+The cover points of the test plan are covergroups in ``dv/tb/pf_tb_cover.sv``,
+instantiated in the testbench. They are sampled from the ports and from what
+the testbench knows of its own traffic and the registers it read. Verilator
+counts covergroups with plain crosses only, so the report counts every bin of
+every test from the coverage files, merged by name, and lists the bins never
+hit in ``build/coverage/holes.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Covergroup
+     - Bins
+     - Sampled on
+   * - ``setting_cg``
+     - format by share (4, 16 and 32 slots) by pilot period (off, 40, 256)
+       by code width, 72 crossed
+     - every checked beat, with the configuration of its epoch
+   * - ``slip_cg``
+     - format by step on a data symbol or on a pilot, 8 crossed
+     - each step that a slip test finds corrected
+   * - ``gap_cg``
+     - distance 1 to ``4*R*8``
+     - every beat of a 32-slot context, once per block behind it whose
+       update is pending, up to the ``D`` read from ``LIVE``
+   * - ``commit_cg``
+     - format before by format after, 16 crossed
+     - a format or share commit requested with traffic, past the pilots of
+       a frame
+   * - ``small_large_cg``
+     - ready toggle period 1 to 8
+     - beats of a 4-slot context with a toggling sink beside a 28-slot one
+   * - ``saturation_cg``
+     - format
+     - beats of a context fed full-scale samples
+   * - ``event_cg``
+     - egress overflow, drain with blocks queued, global reset in traffic,
+       soft reset in traffic, soft reset with the head presented, first beat
+       after a soft reset
+     - the testbench's tasks
+   * - ``ports_cg``
+     - bad TDEST, APB error on a read and on a write, first cycle after the
+       global reset with a beat, an APB setup read or write, or an APB access
+     - the ports, every cycle
+   * - ``egress_cg``
+     - presented beat by its ready bit in the cycle before and now, TVALID
+       falling after a beat that did not transfer
+     - the ports, every cycle
 
 Long runs
 ---------

@@ -83,9 +83,10 @@ task automatic test_accuracy();
            errors_between(0, 1 << 30), bits);
 endtask
 
-task automatic test_slips();
+// Symbol 3001 is the second pilot of its frame, and 3005 a data symbol
+task automatic test_slips(int first);
   int period = 40;
-  int slips[$] = '{3001, 6000};  // the second lands on a pilot
+  int slips[$] = '{first, 6000};  // the second lands on a pilot
   logic [31:0] value;
   cfg_t cfg = cfg_default();
   cfg.groups = 8;
@@ -100,6 +101,7 @@ task automatic test_slips();
     $display("pf_tb: slip at symbol %0d: %0d bit errors before symbol %0d, %0d after", slips[i],
              errors_between(slips[i], from), from, errors);
     if (errors != 0) $fatal(1, "pf_tb: slip at symbol %0d not corrected within two pilot periods", slips[i]);
+    u_cover.slip(FORMAT_QPSK, int'(bits_pilot[slips[i]]));
   end
   if (errors_between(lock_symbol, slips[0]) != 0) $fatal(1, "pf_tb: bit errors before the first slip");
   apb_read(ctx_addr(0, OFS_CNT_SLIP), value);
@@ -903,6 +905,7 @@ task automatic test_slips_formats();
       if (errors != 0)
         $fatal(1, "pf_tb: %s %s slip at symbol %0d not corrected within two pilot periods", test_name,
                format_name(format), slips[i]);
+      u_cover.slip(format, int'(bits_pilot[slips[i]]));
     end
     if (errors_between(lock_symbol, slips[0]) != 0)
       $fatal(1, "pf_tb: %s %s bit errors before the first slip", test_name, format_name(format));
@@ -1159,6 +1162,405 @@ task automatic test_vector_run();
            errors, bits_checked);
 endtask
 
+// PROPERTIES ACROSS FORMATS
+// Context 0 commits through every ordered pair of formats in mid frame, its
+// share moving between 4 and 8 slots so that D changes with each restart,
+// beside a DP-8-QAM context. Then each format takes full-scale input and a
+// soft reset in traffic. The checkers bound into the engine run throughout.
+// A global reset comes after at most six restarts, so that no run reaches the
+// ninth generation, which generation_wrap covers.
+task automatic props_start(int format);
+  commit(1, cfg_format(FORMAT_8QAM, 1, 40));
+  commit(0, cfg_format(format, 1, 40));
+  channel_start(0, 4, 1 << 20, SOURCE_RANDOM, 1);
+  channel_start(1, 4, 1 << 20, SOURCE_RANDOM, 2);
+  wait_cycles(300);
+endtask
+
+task automatic props_stop(bit soft_reset_done);
+  for (int c = 0; c < 2; c++) ch_left[c] = 0;
+  drain_and_account(soft_reset_done);
+  if (sb_missing[1] != 0) mismatch(1, in_seq[1], "missing beats", 0, 0, sb_missing[1]);
+  for (int c = 0; c < 2; c++) expect_counter(c, OFS_CNT_OVERFLOW, "CNT_OVERFLOW", 0);
+  expect_counter(1, OFS_CNT_DROP, "CNT_DROP", 0);
+  if (!soft_reset_done) expect_counter(0, OFS_CNT_RESET_DROP, "CNT_RESET_DROP", 0);
+endtask
+
+task automatic test_props_formats_soft_reset();
+  int order[17] = '{0, 0, 1, 1, 2, 2, 3, 3, 0, 2, 0, 3, 1, 3, 2, 1, 0};
+  int period = 40;
+  int lost = 0;
+  cfg_t cfg = cfg_format(order[0], 1, period);
+  if (CONTEXTS < 2) $fatal(1, "pf_tb: %s needs two contexts", test_name);
+  props_start(order[0]);
+
+  // FORMAT PAIRS
+  for (int i = 1; i < $size(order); i++) begin
+    int groups = (i % 2 == 1) ? 2 : 1;
+    if (i % 6 == 0) begin
+      props_stop(1'b0);
+      start_test();
+      props_start(order[i-1]);
+      cfg = active_cfg[0];
+    end
+    // The rate falls a round before a smaller share applies
+    if (groups < cfg.groups) begin
+      ch_slots[0] = 4 * groups;
+      wait_cycles(2 * ROUND_SLOTS);
+    end
+    while (ch_symbol[0] % period < 8 || ch_symbol[0] % period >= 24) wait_cycles(1);
+    cfg = cfg_format(order[i], groups, period);
+    commit(0, cfg);
+    ch_format[0] = order[i];
+    ch_slots[0] = 4 * groups;
+    wait_cycles(250);
+  end
+  props_stop(1'b0);
+
+  // FULL SCALE AND SOFT RESET PER FORMAT
+  foreach (FORMAT_ORDER[f]) begin
+    start_test();
+    props_start(FORMAT_ORDER[f]);
+    ch_format[0] = FORMAT_ORDER[f];
+    ch_source[0] = SOURCE_FULL_SCALE;
+    wait_cycles(120);
+    ch_source[0] = SOURCE_RANDOM;
+    soft_reset(0);
+    wait_cycles(200);
+    props_stop(1'b1);
+    lost += sb_missing[0];
+  end
+  $display("pf_tb: %s %0d beats checked, context 0 lost %0d beats to its soft resets", test_name, sb_checked, lost);
+endtask
+
+// GENERATION WRAP
+// Seventeen restarting commits in traffic, each changing only the pilot
+// period, so the context's generation passes every value. A commit drops no
+// block at egress.
+task automatic test_generation_wrap();
+  cfg_t cfg = random_cfg(1);
+  logic [31:0] value;
+  commit(0, cfg);
+  channel_start(0, 4, 1 << 20, SOURCE_RANDOM, 1);
+  for (int i = 0; i < 17; i++) begin
+    wait_cycles(150);
+    cfg.pilot_period = (i % 2 == 0) ? 48 : 64;
+    commit(0, cfg);
+    apb_read(ctx_addr(0, OFS_CNT_RESET_DROP), value);
+    if (value[15:0] != 0)
+      $fatal(1, "pf_tb: %s %0d blocks dropped at egress by the commit to generation %0d", test_name, value[15:0],
+             gen_now[0]);
+  end
+  wait_cycles(150);
+  ch_left[0] = 0;
+  drain_and_account();
+endtask
+
+// SETTINGS SWEEP
+// Every format on 4, 16 and 32 slots, with pilots off, at period 40 and at
+// period 256, with both code widths, for a few dozen blocks each. The beats
+// are checked against the model only, so the run reaches every setting.
+task automatic test_settings_sweep();
+  int shares[3] = '{8, 4, 1};  // groups
+  int periods[3] = '{0, 40, 256};
+  format_run_t pending[$];
+  format_run_t pass_runs[$];
+  int passes = 0;
+  foreach (shares[s])
+    foreach (FORMAT_ORDER[f])
+      foreach (periods[i])
+        for (int width4 = 0; width4 < 2; width4++)
+          pending.push_back('{FORMAT_ORDER[f], shares[s], periods[i], width4});
+  while (pending.size() > 0) begin
+    int used = 0;
+    pass_runs.delete();
+    for (int i = 0; i < pending.size(); i++) begin
+      if (pass_runs.size() < CONTEXTS && used + pending[i].groups <= 8) begin
+        used += pending[i].groups;
+        pass_runs.push_back(pending[i]);
+        pending.delete(i);
+        i--;
+      end
+    end
+    if (passes > 0) start_test();
+    foreach (pass_runs[c]) begin
+      cfg_t cfg = cfg_format(pass_runs[c].format, pass_runs[c].groups, pass_runs[c].period);
+      cfg.llr_width4 = pass_runs[c].width4;
+      cfg.cma_periods = 2;
+      cfg.rde = (pass_runs[c].format + pass_runs[c].groups) % 2;
+      commit(c, cfg);
+    end
+    foreach (pass_runs[c]) channel_start(c, 4 * pass_runs[c].groups, 32, SOURCE_RANDOM, c + passes);
+    drain_and_account();
+    passes++;
+  end
+  $display("pf_tb: %s ran 72 settings in %0d passes, %0d beats checked", test_name, passes, sb_checked);
+endtask
+
+// EGRESS RULE
+// The changed egress rule selects the beat of cycle t from the queues and the
+// ready bits of cycle t-1, and a beat transfers when the live ready bit of its
+// TDEST is high. The monitor below checks at the ports that:
+// - a context presented with its ready bit low in the cycle before is the
+//   owner of the cycle (rule 3),
+// - a beat that did not transfer is the next one its context presents, unless
+//   that one is of a later generation,
+// - with the probe on, no m_axis output follows m_axis_tready_i in the same
+//   cycle. The probe inverts the ready bits a little after the falling edge and
+//   puts them back before the rising edge, so no transfer changes.
+bit rule_on = 1'b0;
+bit rule_probe = 1'b0;
+bit rule_live = 1'b0;  // judge rule 3 on the live ready bits, as the specification had it
+int rule_latency = 0;
+longint rule_slot_cycle = 0;  // a cycle whose slot index is rule_slot
+int rule_slot = 0;
+logic [31:0] rule_owners = '0;
+logic [31:0] rule_groups = '0;
+logic [CONTEXTS-1:0] rule_ready_last = '0;
+bit rule_held_last = 1'b0;
+bit rule_held[CONTEXTS];
+logic [OUT_W+TUSER_W-1:0] rule_held_beat[CONTEXTS];
+int rule_held_epoch[CONTEXTS];
+int rule_fell[CONTEXTS];  // presented, ready high in the cycle before and low now
+int rule_rose[CONTEXTS];  // presented and transferred with ready low in the cycle before
+int rule_valid_falls = 0;  // TVALID fell after a beat that did not transfer
+int rule_presented[CONTEXTS];  // presented with ready high, by cycle
+
+// Slot index, LATENCY and group owners, read while no commit is pending
+task automatic rule_calendar();
+  logic [31:0] value;
+  longint start;
+  apb_read(REG_LATENCY, value);
+  rule_latency = int'(value[7:0]);
+  wait_cycles(1);
+  start = cycle;
+  apb_read(REG_ROUND, value);
+  rule_slot_cycle = start + 2;  // the access phase of that read
+  rule_slot = int'(value[4:0]);
+  apb_read(REG_GROUP_OWNER, rule_owners);
+  apb_read(REG_GROUP_STATE, rule_groups);
+endtask
+
+function automatic int rule_slot_of(longint at);
+  return int'((longint'(rule_slot) + at - rule_slot_cycle) % ROUND_SLOTS + ROUND_SLOTS) % ROUND_SLOTS;
+endfunction
+
+function automatic int rule_owner(longint at);
+  int group = rule_slot_of(at - rule_latency) % GROUPS;
+  if (!rule_groups[group] && !rule_groups[8+group]) return -1;
+  return int'(rule_owners[4*group+:4]);
+endfunction
+
+task automatic rule_start(bit probe);
+  for (int c = 0; c < CONTEXTS; c++) begin
+    rule_held[c] = 1'b0;
+    rule_fell[c] = 0;
+    rule_rose[c] = 0;
+  end
+  rule_valid_falls = 0;
+  rule_held_last = 1'b0;
+  void'($value$plusargs("rule_live=%d", rule_live));
+  if (!$value$plusargs("rule_probe=%d", rule_probe)) rule_probe = probe;
+  rule_calendar();
+  rule_on = 1'b1;
+endtask
+
+always @(negedge clk_i) begin
+  if (rst_ni && rule_on) begin
+    automatic logic [CONTEXTS-1:0] ready = m_axis_tready_i;
+    automatic logic [OUT_W+TUSER_W-1:0] beat = {m_axis_tdata_o, m_axis_tuser_o};
+    automatic int c = int'(m_axis_tdest_o);
+    automatic bit probe_valid = m_axis_tvalid_o;
+    automatic logic [CTX_W-1:0] probe_dest = m_axis_tdest_o;
+    if (m_axis_tvalid_o && c < CONTEXTS) begin
+      automatic int epoch = int'(m_axis_tuser_o[LLR_COUNT_W+SEQ_W+:EPOCH_W]);
+      automatic bit chosen_ready = rule_live ? ready[c] : rule_ready_last[c];
+      if (!chosen_ready && rule_owner(cycle) != c)
+        $fatal(1, "pf_tb: %s cycle %0d: context %0d presented with ready low, owner %0d", test_name, cycle, c,
+               rule_owner(cycle));
+      if (rule_held[c] && beat != rule_held_beat[c] && epoch_gen[c][rule_held_epoch[c]] == epoch_gen[c][epoch])
+        $fatal(1, "pf_tb: %s cycle %0d: context %0d moved past a beat that did not transfer", test_name, cycle, c);
+      rule_held[c] = !ready[c];
+      rule_held_beat[c] = beat;
+      rule_held_epoch[c] = epoch;
+      if (rule_ready_last[c] && !ready[c]) rule_fell[c]++;
+      if (!rule_ready_last[c] && ready[c]) rule_rose[c]++;
+    end
+    if (rule_held_last && !m_axis_tvalid_o) rule_valid_falls++;
+    rule_held_last = m_axis_tvalid_o && c < CONTEXTS && !ready[c];
+    rule_ready_last = ready;
+
+    // COMBINATIONAL PROBE
+    if (rule_probe) begin
+      #1;
+      m_axis_tready_i = ~ready;
+      #1;
+      if (m_axis_tvalid_o != probe_valid || (probe_valid && ({m_axis_tdata_o, m_axis_tuser_o} != beat ||
+                                                              m_axis_tdest_o != probe_dest)))
+        $fatal(1, "pf_tb: %s cycle %0d: m_axis outputs follow m_axis_tready_i in the same cycle", test_name,
+               cycle);
+      #1;
+      m_axis_tready_i = ready;
+    end
+  end
+end
+
+// Ready falls in the cycle after the selection, at toggle periods of 1 to 4
+// cycles, beside an always-ready context
+task automatic test_egress_ready_fall();
+  commit(0, random_cfg(1));
+  commit(1, random_cfg(1));
+  sink_mode[0] = SINK_TOGGLE;
+  channel_start(0, 4, 1 << 20, SOURCE_RANDOM, 1);
+  channel_start(1, 4, 1 << 20, SOURCE_RANDOM, 2);
+  rule_start(1'b1);
+  for (int period = 1; period <= 4; period++) begin
+    sink_period[0] = period;
+    wait_cycles(400);
+  end
+  rule_on = 1'b0;
+  for (int c = 0; c < 2; c++) ch_left[c] = 0;
+  drain_and_account(1'b1);
+  if (rule_fell[0] == 0) $fatal(1, "pf_tb: %s ready never fell after a selection", test_name);
+  if (sb_missing[1] != 0) mismatch(1, in_seq[1], "missing beats", 0, 0, sb_missing[1]);
+  expect_counter(1, OFS_CNT_OVERFLOW, "CNT_OVERFLOW", 0);
+  $display("pf_tb: %s ready fell after %0d selections, context 0 dropped %0d at egress", test_name,
+           rule_fell[0], sb_missing[0]);
+endtask
+
+// Ready rises in the cycle after the selection: first with the other
+// context's queue empty, so the owner transfers by rule 3, then with the other
+// context always ready and holding blocks, so it takes the cycle. Ready is low
+// for one cycle in eight, at each phase in turn, so that one phase puts the
+// low cycle just before each owned cycle.
+task automatic test_egress_ready_rise();
+  int alone;
+  commit(0, random_cfg(1));
+  commit(1, random_cfg(1));
+  sink_mode[0] = SINK_PULSE;
+  sink_period[0] = 8;
+  channel_start(0, 4, 1 << 20, SOURCE_RANDOM, 1);
+  rule_start(1'b1);
+  for (int phase = 0; phase < 8; phase++) begin
+    sink_phase[0] = phase;
+    wait_cycles(100);
+  end
+  alone = rule_rose[0];
+  if (alone == 0) $fatal(1, "pf_tb: %s owner never transferred with ready risen after the selection", test_name);
+
+  // The other context backs up behind a stall before each phase
+  sink_mode[1] = SINK_STALL;
+  channel_start(1, 4, 1 << 20, SOURCE_RANDOM, 2);
+  for (int phase = 0; phase < 8; phase++) begin
+    sink_phase[0] = phase;
+    sink_stall_from[1] = cycle;
+    sink_stall_to[1] = cycle + 40;
+    wait_cycles(100);
+  end
+  rule_on = 1'b0;
+  for (int c = 0; c < 2; c++) ch_left[c] = 0;
+  drain_and_account(1'b1);
+  $display("pf_tb: %s %0d transfers on a risen ready alone, %0d beside the other context", test_name, alone,
+           rule_rose[0] - alone);
+endtask
+
+// A 4-slot context whose ready toggles at every period from 1 to 8 beside a
+// 28-slot context that is always ready and never drops
+task automatic test_egress_4_28();
+  commit(0, random_cfg(1));
+  commit(1, random_cfg(7));
+  sink_mode[0] = SINK_TOGGLE;
+  sink_period[0] = 1;
+  channel_start(0, 4, 1 << 20, SOURCE_RANDOM);
+  channel_start(1, 28, 1 << 20, SOURCE_RANDOM);
+  rule_start(1'b1);
+  for (int period = 1; period <= 8; period++) begin
+    sink_period[0] = period;
+    wait_cycles(320);
+  end
+  rule_on = 1'b0;
+  ch_left[0] = 0;
+  ch_left[1] = 0;
+  drain_and_account(1'b1);
+  expect_counter(1, OFS_CNT_OVERFLOW, "CNT_OVERFLOW", 0);
+  if (sb_missing[1] != 0) mismatch(1, in_seq[1], "missing beats", 0, 0, sb_missing[1]);
+  for (int c = 0; c < 2; c++) expect_counter(c, OFS_CNT_DROP, "CNT_DROP", 0);
+  $display("pf_tb: %s checked %0d and %0d beats, context 0 dropped %0d at egress", test_name, sb_per_ctx[0],
+           sb_per_ctx[1], sb_missing[0]);
+endtask
+
+// Soft reset of a context whose head beat is presented. Context 0's queue is
+// full behind a stalled sink, the soft reset is requested in slot 12 and
+// applies at the next round start, and the sink turns ready at an offset of
+// -8 to +8 cycles from that start. Every beat must be delivered or counted,
+// never both, and no later beat may be skipped uncounted.
+task automatic test_egress_soft_reset_presented();
+  for (int offset = -8; offset <= 8; offset++) begin
+    longint apply;
+    bit presented = 1'b0;
+    if (offset > -8) start_test();
+    commit(0, random_cfg(1));
+    sink_mode[0] = SINK_NEVER;
+    channel_start(0, 4, 8, SOURCE_RANDOM, offset + 9);
+    wait_cycles(300);
+    rule_start(1'b1);
+    while (rule_slot_of(cycle + 2) != 12) wait_cycles(1);
+    apply = cycle + 2 + (ROUND_SLOTS - 12);
+    sink_mode[0] = SINK_STALL;
+    sink_stall_from[0] = 0;
+    sink_stall_to[0] = apply + offset;
+    fork
+      soft_reset(0);
+      begin
+        while (cycle < apply + 2) begin
+          @(negedge clk_i);
+          if (cycle >= apply - 1 && m_axis_tvalid_o && m_axis_tdest_o == 0 && m_axis_tready_i[0]) presented = 1'b1;
+        end
+      end
+    join
+    if (presented) u_cover.event_seen(u_cover.EV_SOFT_RESET_PRESENTED);
+    channel_start(0, 4, 6, SOURCE_RANDOM, offset + 30);
+    wait_cycles(200);
+    rule_on = 1'b0;
+    drain_and_account(1'b1);
+    $display("pf_tb: %s ready at offset %0d: %0d delivered, %0d counted as lost", test_name, offset,
+             sb_per_ctx[0], sb_missing[0]);
+  end
+endtask
+
+// Full calendar with every sink always ready: no overflow, and the bound
+// egress checker sees every owned cycle with a held block transfer
+task automatic test_egress_full_calendar(int contexts);
+  if (CONTEXTS < contexts) $fatal(1, "pf_tb: %s needs %0d contexts", test_name, contexts);
+  for (int c = 0; c < contexts; c++) commit(c, random_cfg(8 / contexts));
+  rule_start(1'b0);
+  for (int c = 0; c < contexts; c++) channel_start(c, 32 / contexts, 1200 / contexts, SOURCE_RANDOM, c + 1);
+  drain_and_account();
+  rule_on = 1'b0;
+  for (int c = 0; c < contexts; c++) expect_counter(c, OFS_CNT_OVERFLOW, "CNT_OVERFLOW", 0);
+  $display("pf_tb: %s %0d beats checked", test_name, sb_checked);
+endtask
+
+// TVALID falls without a transfer: context 0's ready drops for one cycle in
+// every eight, at each phase in turn, beside a context that underruns
+task automatic test_egress_valid_fall();
+  commit(0, random_cfg(1));
+  commit(1, random_cfg(1));
+  sink_mode[0] = SINK_PULSE;
+  sink_period[0] = 8;
+  channel_start(0, 4, 1 << 20, SOURCE_RANDOM, 1);
+  rule_start(1'b1);
+  for (int phase = 0; phase < 8; phase++) begin
+    sink_phase[0] = phase;
+    wait_cycles(200);
+  end
+  rule_on = 1'b0;
+  ch_left[0] = 0;
+  drain_and_account(1'b1);
+  if (rule_valid_falls == 0) $fatal(1, "pf_tb: %s TVALID never fell after a beat that did not transfer", test_name);
+  $display("pf_tb: %s TVALID fell %0d times without a transfer", test_name, rule_valid_falls);
+endtask
+
 // TEST SELECTION
 initial begin
   void'($value$plusargs("test=%s", test_name));
@@ -1180,6 +1582,9 @@ initial begin
     "commit_share_format_stalled": cycle_budget = 40000;
     "format_registers": cycle_budget = 5000;
     "vector_run": cycle_budget = 1000000;
+    "props_formats_soft_reset": cycle_budget = 40000;
+    "settings_sweep": cycle_budget = 80000;
+    "egress_soft_reset_presented": cycle_budget = 30000;
     default: cycle_budget = 40000;
   endcase
   void'($value$plusargs("cycles=%d", cycle_budget));
@@ -1191,7 +1596,7 @@ initial begin
     "pilots_off": test_pilots(0);
     "pilot_40": test_pilots(40);
     "pilot_256": test_pilots(256);
-    "slips": test_slips();
+    "slips": test_slips(3001);
     "accuracy": test_accuracy();
     "saturation": test_saturation(FORMAT_QPSK);
     "backpressure_random": test_backpressure(1'b0);
@@ -1227,6 +1632,17 @@ initial begin
     "commit_share_format_stalled": test_commit_stalled();
     "format_registers": test_format_registers();
     "vector_run": test_vector_run();
+    "props_formats_soft_reset": test_props_formats_soft_reset();
+    "settings_sweep": test_settings_sweep();
+    "generation_wrap": test_generation_wrap();
+    "slips_data_symbol": test_slips(3005);
+    "egress_ready_fall": test_egress_ready_fall();
+    "egress_ready_rise": test_egress_ready_rise();
+    "egress_4_28": test_egress_4_28();
+    "egress_soft_reset_presented": test_egress_soft_reset_presented();
+    "egress_full_calendar_1": test_egress_full_calendar(1);
+    "egress_full_calendar_8": test_egress_full_calendar(8);
+    "egress_valid_fall": test_egress_valid_fall();
     default: $fatal(1, "pf_tb: unknown test %s", test_name);
   endcase
   pass();
