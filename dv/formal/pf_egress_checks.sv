@@ -161,13 +161,13 @@ module pf_egress_checks
 
   // An owner with a live block at the start of its cycle, and its ready bit
   // high in that cycle and the one before, transfers in it
-  logic [CONTEXTS-1:0] ready_q;
+  logic [CONTEXTS-1:0] ready_seen_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q <= '0;
+      ready_seen_q <= '0;
     end else begin
-      ready_q <= m_axis_tready_i;
+      ready_seen_q <= m_axis_tready_i;
     end
   end
 
@@ -193,7 +193,7 @@ module pf_egress_checks
     `PF_ASSERT(egress_overflow_a, full_drop[c] == expect_overflow[c])
     `PF_ASSERT(egress_empty_a, queue_empty_o[c] == (ref_count_q[c] == '0))
     `PF_ASSERT(egress_owned_transfer_a,
-               (owns_now[c] && m_axis_tready_i[c] && ready_q[c] && (ref_count_q[c] != '0) &&
+               (owns_now[c] && m_axis_tready_i[c] && ready_seen_q[c] && (ref_count_q[c] != '0) &&
                 !head_flushed[c] && (keep_gen_i[c] == keep_q[c])) |-> transfer_o[c])
 
     // No blocking by other contexts
