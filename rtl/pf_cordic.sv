@@ -3,7 +3,7 @@ module pf_cordic
   import pf_pkg::*;
 #(
     // Derived; do not override.
-    parameter int unsigned LATENCY = CORDIC_ITERS / 2
+    parameter int unsigned LATENCY = CORDIC_ITERS + 1
 ) (
     input logic clk_i,
     input logic signed [CORDIC_W-1:0] x_i,
@@ -13,8 +13,6 @@ module pf_cordic
 
   `include "pf_assert.svh"
 
-  localparam int unsigned ITERS_PER_STAGE = 2;
-  localparam int unsigned STAGES = CORDIC_ITERS / ITERS_PER_STAGE;
   localparam int unsigned ATAN_COUNT = 14;
   localparam phase_t ATAN[ATAN_COUNT] = '{
       16'd8192,
@@ -35,8 +33,7 @@ module pf_cordic
   localparam phase_t HALF_TURN = 16'h8000;
 
   `PF_STATIC_ASSERT(IterationsTable, CORDIC_ITERS == ATAN_COUNT, "arctangent table length")
-  `PF_STATIC_ASSERT(IterationsSplit, CORDIC_ITERS % ITERS_PER_STAGE == 0, "iterations per stage")
-  `PF_STATIC_ASSERT(Latency, LATENCY == STAGES, "one register per stage")
+  `PF_STATIC_ASSERT(Latency, LATENCY == CORDIC_ITERS + 1, "input register and one per iteration")
 
   typedef logic signed [CORDIC_W-1:0] coord_t;
   typedef struct packed {
@@ -45,48 +42,63 @@ module pf_cordic
     phase_t angle;
   } vector_t;
 
-  vector_t stage_q[STAGES];
+  vector_t stage_q[CORDIC_ITERS];
 
   // PRE-ROTATION AND FIRST ITERATION
   // After the pre-rotation X is |x| and Y is +-y, so the first iteration (shift 0) gives
   // X = |x| + |y| and Y = +-(|y| - |x|). Both are single sums of the inputs with their
-  // signs folded into the operands and carry-ins, which leaves room for the second
-  // iteration in this stage.
+  // signs folded into the operands and carry-ins. The signs and the folded operands are
+  // registered first, so the first iteration holds only its adds.
+  typedef struct packed {
+    logic x_negative;
+    logic y_negative;
+    logic toward;  // Y >= 0 after the pre-rotation
+    coord_t x_ones;
+    coord_t y_ones;
+  } folded_t;
+
+  folded_t folded;
+  folded_t folded_q;
   vector_t first;
 
   always_comb begin
-    logic   x_negative;
-    logic   y_negative;
-    logic   toward;  // Y >= 0 after the pre-rotation
-    coord_t x_ones;
-    coord_t y_ones;
-    x_negative = x_i < 0;
-    y_negative = y_i < 0;
-    toward = x_negative ? (y_i <= 0) : (y_i >= 0);
-    x_ones = x_i ^ {CORDIC_W{x_negative}};
-    y_ones = y_i ^ {CORDIC_W{y_negative}};
-    first.x = x_ones + y_ones + coord_t'(x_negative) + coord_t'(y_negative);
-    if (toward) begin
-      first.y = y_ones + ~x_ones + coord_t'(y_negative) + coord_t'(!x_negative);
-      first.angle = (x_negative ? HALF_TURN : '0) + ATAN[0];
+    folded.x_negative = x_i < 0;
+    folded.y_negative = y_i < 0;
+    folded.toward = folded.x_negative ? (y_i <= 0) : (y_i >= 0);
+    folded.x_ones = x_i ^ {CORDIC_W{folded.x_negative}};
+    folded.y_ones = y_i ^ {CORDIC_W{folded.y_negative}};
+  end
+
+  always_ff @(posedge clk_i) begin
+    folded_q <= folded;
+  end
+
+  always_comb begin
+    first.x = folded_q.x_ones + folded_q.y_ones + coord_t'(folded_q.x_negative)
+        + coord_t'(folded_q.y_negative);
+    if (folded_q.toward) begin
+      first.y = folded_q.y_ones + ~folded_q.x_ones + coord_t'(folded_q.y_negative)
+          + coord_t'(!folded_q.x_negative);
+      first.angle = (folded_q.x_negative ? HALF_TURN : '0) + ATAN[0];
     end else begin
-      first.y = x_ones + ~y_ones + coord_t'(x_negative) + coord_t'(!y_negative);
-      first.angle = (x_negative ? HALF_TURN : '0) - ATAN[0];
+      first.y = folded_q.x_ones + ~folded_q.y_ones + coord_t'(folded_q.x_negative)
+          + coord_t'(!folded_q.y_negative);
+      first.angle = (folded_q.x_negative ? HALF_TURN : '0) - ATAN[0];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    stage_q[0] <= pf_iterate_late(first, 1);
+    stage_q[0] <= first;
   end
 
   // ITERATIONS
-  for (genvar s = 1; s < STAGES; s++) begin : g_stage
+  for (genvar i = 1; i < CORDIC_ITERS; i++) begin : g_stage
     always_ff @(posedge clk_i) begin
-      stage_q[s] <= pf_iterate_late(pf_iterate(stage_q[s-1], 2 * s), 2 * s + 1);
+      stage_q[i] <= pf_iterate(stage_q[i-1], i);
     end
   end
 
-  assign angle_o = stage_q[STAGES-1].angle;
+  assign angle_o = stage_q[CORDIC_ITERS-1].angle;
 
   function automatic vector_t pf_iterate(input vector_t value, input int unsigned i);
     vector_t result;
@@ -100,20 +112,6 @@ module pf_cordic
       result.angle = value.angle - ATAN[i];
     end
     return result;
-  endfunction
-
-  // The second iteration of a stage forms both directions and lets the sign of Y, the
-  // last bit of the first iteration's add, select at the end.
-  function automatic vector_t pf_iterate_late(input vector_t value, input int unsigned i);
-    vector_t up;
-    vector_t down;
-    up.x = value.x + (value.y >>> i);
-    up.y = value.y - (value.x >>> i);
-    up.angle = value.angle + ATAN[i];
-    down.x = value.x - (value.y >>> i);
-    down.y = value.y + (value.x >>> i);
-    down.angle = value.angle - ATAN[i];
-    return (value.y >= 0) ? up : down;
   endfunction
 
   // CHECKS

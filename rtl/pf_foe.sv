@@ -14,14 +14,19 @@ module pf_foe
   `include "pf_assert.svh"
 
   // Stage of each step, counted in cycles from the input
-  localparam int unsigned SHIFT_AT = 6;  // block statistic summed and shifted
-  localparam int unsigned AVG_AT = 7;  // per-context average loop
-  localparam int unsigned CORDIC_LAT = CORDIC_ITERS / 2;
-  localparam int unsigned RAMP_AT = AVG_AT + 1 + CORDIC_LAT;
+  localparam int unsigned V_AT = 1;  // first products, from the input registers
+  localparam int unsigned SHIFT_AT = 8;  // block statistic summed, average read
+  localparam int unsigned AVG_AT = 9;  // per-context average loop
+  localparam int unsigned MEAN_AT = AVG_AT + 1;
+  localparam int unsigned CORDIC_LAT = CORDIC_ITERS + 1;
+  localparam int unsigned RAMP_AT = MEAN_AT + CORDIC_LAT;
   localparam int unsigned PHASE_AT = RAMP_AT + 1;  // per-context phase loop
   localparam int unsigned ROTATE_AT = PHASE_AT + 1;
-  localparam int unsigned SYM_LAG = ROTATE_AT - 1;  // write to read, the read adds one cycle
+  localparam int unsigned SYM_LAG = ROTATE_AT - V_AT - 1;  // write to read, the read adds one
 
+  localparam int unsigned MUL_W = 2 * SYM_W;
+  localparam int unsigned PIECE_W = 4;  // unsigned low pieces of a split factor
+  localparam int unsigned LOOP_LOW_W = FOE_AVG_W / 2;  // low part of the average's add
   localparam int unsigned PRODUCT_W = 2 * SYM_W + 1;
   localparam int unsigned FOE_V_WIDE_SHIFT = 8;  // DP-8-QAM and DP-16-QAM
   localparam int unsigned FOE_SQ_WIDE_SHIFT = 11;  // DP-16-QAM
@@ -58,71 +63,135 @@ module pf_foe
 
   assign desc_o = stage_desc[LAT_FOE];
 
-  // LAST SYMBOLS
-  // Read and written in the input stage, so the next block of the context sees them at once.
-  cplx_t [CONTEXTS-1:0][POLS-1:0] last_q;
-  cplx_t [POLS-1:0] last;
+  // INPUT REGISTERS
+  // Each symbol is registered with the sum and difference of its components, which the
+  // three-product form of y * conj(e) below takes as factors. The last symbols are read and
+  // written at the input, so the next block of the context sees them at once.
+  typedef logic signed [SYM_W:0] pair_t;
+  typedef struct packed {
+    cplx_t value;
+    pair_t sum;    // re + im
+    pair_t diff;   // re - im
+  } factor_t;
+  typedef struct packed {
+    sym_t  re;
+    pair_t sum;
+    pair_t diff;
+  } earlier_t;
 
-  assign last = stage_desc[0].restart ? '0 : last_q[stage_desc[0].ctx];
+  factor_t [POLS-1:0][P-1:0] y_factor;
+  factor_t [POLS-1:0][P-1:0] y_q;
+  earlier_t [CONTEXTS-1:0][POLS-1:0] last_q;
+  earlier_t [POLS-1:0] before_q;
+
+  always_comb begin
+    for (int unsigned o = 0; o < POLS; o++) begin
+      for (int unsigned k = 0; k < P; k++) begin
+        y_factor[o][k].value = y_i[o][k];
+        y_factor[o][k].sum   = pair_t'(y_i[o][k].re) + pair_t'(y_i[o][k].im);
+        y_factor[o][k].diff  = pair_t'(y_i[o][k].re) - pair_t'(y_i[o][k].im);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    y_q <= y_factor;
+    before_q <= desc_i.restart ? '0 : last_q[desc_i.ctx];
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_q <= '0;
-    end else if (stage_desc[0].valid) begin
+    end else if (desc_i.valid) begin
       for (int unsigned o = 0; o < POLS; o++) begin
-        last_q[stage_desc[0].ctx][o] <= y_i[o][P-1];
+        last_q[desc_i.ctx][o] <= pf_earlier(y_factor[o][P-1]);
+      end
+    end
+  end
+
+  sym_block_t y_reg;
+
+  always_comb begin
+    for (int unsigned o = 0; o < POLS; o++) begin
+      for (int unsigned k = 0; k < P; k++) begin
+        y_reg[o][k] = y_q[o][k].value;
       end
     end
   end
 
   // POWERS
-  // The squares are rounded a stage after their products. The half-turn formats sum w,
-  // which enters the last rounding stage shifted up so that it comes out unchanged.
+  // Every product is registered alone, and the next stage adds the products of a component
+  // with the rounding constant, then shifts and saturates. The first product takes three
+  // multiplies, each cut into three at its sum or difference factor, because four whole
+  // multiplies from the input registers missed the clock. The half-turn formats sum w, which
+  // enters the last product stage shifted up so that its rounding returns it unchanged.
+  typedef logic signed [MUL_W-1:0] mul_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef struct packed {
     product_t im;
     product_t re;
   } cproduct_t;
-  typedef cproduct_t [POLS-1:0][P-1:0] product_block_t;
+  typedef struct packed {
+    logic signed [SYM_W+SYM_W-2*PIECE_W:0] high;
+    logic signed [SYM_W+PIECE_W:0] middle;
+    logic signed [SYM_W+PIECE_W:0] low;
+  } split_t;
+  typedef struct packed {
+    split_t e_re_y_sum;   // e.re * (y.re + y.im)
+    split_t y_re_e_sum;   // y.re * (e.re + e.im)
+    split_t y_im_e_diff;  // y.im * (e.re - e.im)
+  } conj_terms_t;
+  typedef struct packed {
+    mul_t re_re;
+    mul_t im_im;
+    mul_t re_im;
+  } square_terms_t;
 
   logic v_wide;
   logic w_wide;
   logic q_half;
   logic q_wide;
+  conj_terms_t [POLS-1:0][P-1:0] v_terms_q;
   sym_block_t v_q;
-  product_block_t w_raw_q;
+  square_terms_t [POLS-1:0][P-1:0] w_terms_q;
   sym_block_t w_q;
-  product_block_t q_raw_q;
+  square_terms_t [POLS-1:0][P-1:0] q_terms_q;
   sym_block_t q_q;
 
-  assign v_wide = pf_wide_v(stage_desc[0].cfg.format);
-  assign w_wide = stage_desc[2].cfg.format == FMT_16QAM;
-  assign q_half = pf_half_turn(stage_desc[3].cfg.format);
-  assign q_wide = stage_desc[4].cfg.format == FMT_16QAM;
+  assign v_wide = pf_wide_v(stage_desc[V_AT+1].cfg.format);
+  assign w_wide = stage_desc[V_AT+3].cfg.format == FMT_16QAM;
+  assign q_half = pf_half_turn(stage_desc[V_AT+4].cfg.format);
+  assign q_wide = stage_desc[V_AT+5].cfg.format == FMT_16QAM;
 
   for (genvar o = 0; o < POLS; o++) begin : g_pol
     for (genvar k = 0; k < P; k++) begin : g_lane
-      cplx_t earlier;
+      earlier_t earlier;
 
       if (k == 0) begin : g_first
-        assign earlier = last[o];
+        assign earlier = before_q[o];
       end else begin : g_rest
-        assign earlier = y_i[o][k-1];
+        assign earlier = pf_earlier(y_q[o][k-1]);
       end
 
       always_ff @(posedge clk_i) begin
+        v_terms_q[o][k] <= pf_conj_terms(y_q[o][k].value, y_q[o][k].sum, earlier);
         v_q[o][k] <= pf_round_cplx(
-            pf_product(y_i[o][k], earlier, 1'b1), v_wide, FOE_V_SHIFT, FOE_V_WIDE_SHIFT
+            pf_conj_sum(v_terms_q[o][k]), v_wide, FOE_V_SHIFT, FOE_V_WIDE_SHIFT
         );
-        w_raw_q[o][k] <= pf_product(v_q[o][k], v_q[o][k], 1'b0);
-        w_q[o][k] <= pf_round_cplx(w_raw_q[o][k], w_wide, FOE_SQ_SHIFT, FOE_SQ_WIDE_SHIFT);
+        w_terms_q[o][k] <= pf_square_terms(v_q[o][k]);
+        w_q[o][k] <= pf_round_cplx(
+            pf_square_sum(w_terms_q[o][k]), w_wide, FOE_SQ_SHIFT, FOE_SQ_WIDE_SHIFT
+        );
         if (q_half) begin
-          q_raw_q[o][k].re <= PRODUCT_W'(w_q[o][k].re) <<< FOE_SQ_SHIFT;
-          q_raw_q[o][k].im <= PRODUCT_W'(w_q[o][k].im) <<< FOE_SQ_SHIFT;
+          q_terms_q[o][k].re_re <= MUL_W'(w_q[o][k].re) <<< FOE_SQ_SHIFT;
+          q_terms_q[o][k].im_im <= '0;
+          q_terms_q[o][k].re_im <= MUL_W'(w_q[o][k].im) <<< (FOE_SQ_SHIFT - 1);
         end else begin
-          q_raw_q[o][k] <= pf_product(w_q[o][k], w_q[o][k], 1'b0);
+          q_terms_q[o][k] <= pf_square_terms(w_q[o][k]);
         end
-        q_q[o][k] <= pf_round_cplx(q_raw_q[o][k], q_wide, FOE_SQ_SHIFT, FOE_SQ_WIDE_SHIFT);
+        q_q[o][k] <= pf_round_cplx(
+            pf_square_sum(q_terms_q[o][k]), q_wide, FOE_SQ_SHIFT, FOE_SQ_WIDE_SHIFT
+        );
       end
     end
   end
@@ -144,15 +213,22 @@ module pf_foe
     end
   end
 
-  // The loop below gets its context select and alpha from registers, so it holds the
-  // variable shift and one three-input add.
+  // The loop below gets the context's average and alpha from registers, so it holds the
+  // variable shift and one three-input add. The average is read a stage ahead of the loop,
+  // where the block one cycle ahead has not yet written it back, so the read register takes
+  // that block's result instead when the context is the same.
   logic [ALPHA_W-1:0] shift_alpha;
   cstat_t stat;
   cavg_t stat_q;
-  logic [CONTEXTS-1:0] avg_select_q;
+  cavg_t avg_read_q;
+  logic avg_forward;
+  cavg_t avg_next;
   logic [ALPHA_W-1:0] avg_alpha_q;
+  cavg_t [CONTEXTS-1:0] avg_state_q;
 
   assign shift_alpha = stage_desc[SHIFT_AT].cfg.foe_alpha;
+  assign avg_forward = !stage_desc[SHIFT_AT].restart && stage_desc[AVG_AT].valid
+      && (stage_desc[AVG_AT].ctx == stage_desc[SHIFT_AT].ctx);
 
   always_comb begin
     stat = '0;
@@ -166,8 +242,10 @@ module pf_foe
     stat_q.re   <= FOE_AVG_W'(stat.re);
     stat_q.im   <= FOE_AVG_W'(stat.im);
     avg_alpha_q <= shift_alpha;
-    for (int unsigned c = 0; c < CONTEXTS; c++) begin
-      avg_select_q[c] <= !stage_desc[SHIFT_AT].restart && (32'(stage_desc[SHIFT_AT].ctx) == c);
+    if (avg_forward) begin
+      avg_read_q <= avg_next;
+    end else begin
+      avg_read_q <= stage_desc[SHIFT_AT].restart ? '0 : avg_state_q[stage_desc[SHIFT_AT].ctx];
     end
   end
 
@@ -176,9 +254,6 @@ module pf_foe
   // 2**alpha still moves it.
   logic avg_valid;
   logic [CTX_W-1:0] avg_ctx;
-  cavg_t [CONTEXTS-1:0] avg_state_q;
-  cavg_t avg_prev;
-  cavg_t avg_next;
   cavg_t avg_q;
   logic [ALPHA_W-1:0] mean_alpha_q;
 
@@ -186,12 +261,8 @@ module pf_foe
   assign avg_ctx   = stage_desc[AVG_AT].ctx;
 
   always_comb begin
-    avg_prev = '0;
-    for (int unsigned c = 0; c < CONTEXTS; c++) begin
-      avg_prev = avg_prev | (avg_state_q[c] & {$bits(cavg_t) {avg_select_q[c]}});
-    end
-    avg_next.re = avg_prev.re - (avg_prev.re >>> avg_alpha_q) + stat_q.re;
-    avg_next.im = avg_prev.im - (avg_prev.im >>> avg_alpha_q) + stat_q.im;
+    avg_next.re = pf_loop_add(avg_read_q.re, avg_read_q.re >>> avg_alpha_q, stat_q.re);
+    avg_next.im = pf_loop_add(avg_read_q.im, avg_read_q.im >>> avg_alpha_q, stat_q.im);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -211,17 +282,15 @@ module pf_foe
   // The mean A >>> alpha stays below 2**18, so it fits the CORDIC. A zero mean gives
   // angle 0, where the CORDIC would return the sum of its table.
   cavg_t mean;
-  logic mean_zero;
   logic [CORDIC_LAT-1:0] zero_line_q;
   phase_t cordic_angle;
   phase_t angle;
 
   assign mean.re = avg_q.re >>> mean_alpha_q;
   assign mean.im = avg_q.im >>> mean_alpha_q;
-  assign mean_zero = (mean.re == '0) && (mean.im == '0);
 
   always_ff @(posedge clk_i) begin
-    zero_line_q <= {zero_line_q[CORDIC_LAT-2:0], mean_zero};
+    zero_line_q <= {zero_line_q[CORDIC_LAT-2:0], (mean.re == '0) && (mean.im == '0)};
   end
 
   pf_cordic u_cordic (
@@ -294,8 +363,8 @@ module pf_foe
   ) u_delay (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .we_i  (stage_desc[0].valid),
-      .data_i(y_i),
+      .we_i  (stage_desc[V_AT].valid),
+      .data_i(y_reg),
       .data_o(y_late)
   );
 
@@ -338,17 +407,91 @@ module pf_foe
     return (format == FMT_8QAM) || (format == FMT_16QAM);
   endfunction
 
-  // a * b, or a * conj(b), exact
-  function automatic cproduct_t pf_product(input cplx_t a, input cplx_t b, input logic conjugate);
-    cproduct_t result;
-    if (conjugate) begin
-      result.re = PRODUCT_W'(a.re * b.re) + PRODUCT_W'(a.im * b.im);
-      result.im = PRODUCT_W'(a.im * b.re) - PRODUCT_W'(a.re * b.im);
-    end else begin
-      result.re = PRODUCT_W'(a.re * b.re) - PRODUCT_W'(a.im * b.im);
-      result.im = PRODUCT_W'(a.im * b.re) + PRODUCT_W'(a.re * b.im);
-    end
+  // a * b as the products of a with three pieces of b
+  function automatic split_t pf_split_mul(input sym_t a, input pair_t b);
+    split_t result;
+    result.high   = a * $signed(b[SYM_W:2*PIECE_W]);
+    result.middle = a * $signed({1'b0, b[2*PIECE_W-1:PIECE_W]});
+    result.low    = a * $signed({1'b0, b[PIECE_W-1:0]});
     return result;
+  endfunction
+
+  function automatic product_t pf_join(input split_t value);
+    return (PRODUCT_W'(value.high) <<< (2 * PIECE_W)) + (PRODUCT_W'(value.middle) <<< PIECE_W)
+        + PRODUCT_W'(value.low);
+  endfunction
+
+  // Products of y * conj(e) in three multiplies, and their sums:
+  // re = e.re*(y.re + y.im) - y.im*(e.re - e.im), im = e.re*(y.re + y.im) - y.re*(e.re + e.im)
+  function automatic conj_terms_t pf_conj_terms(input cplx_t y, input pair_t y_sum,
+                                                input earlier_t e);
+    conj_terms_t result;
+    result.e_re_y_sum  = pf_split_mul(e.re, y_sum);
+    result.y_re_e_sum  = pf_split_mul(y.re, e.sum);
+    result.y_im_e_diff = pf_split_mul(y.im, e.diff);
+    return result;
+  endfunction
+
+  function automatic earlier_t pf_earlier(input factor_t value);
+    earlier_t result;
+    result.re   = value.value.re;
+    result.sum  = value.sum;
+    result.diff = value.diff;
+    return result;
+  endfunction
+
+  function automatic cproduct_t pf_conj_sum(input conj_terms_t terms);
+    cproduct_t result;
+    result.re = pf_join(terms.e_re_y_sum) - pf_join(terms.y_im_e_diff);
+    result.im = pf_join(terms.e_re_y_sum) - pf_join(terms.y_re_e_sum);
+    return result;
+  endfunction
+
+  // Products of a * a, and their sums
+  function automatic square_terms_t pf_square_terms(input cplx_t a);
+    square_terms_t result;
+    result.re_re = a.re * a.re;
+    result.im_im = a.im * a.im;
+    result.re_im = a.re * a.im;
+    return result;
+  endfunction
+
+  function automatic cproduct_t pf_square_sum(input square_terms_t terms);
+    cproduct_t result;
+    result.re = PRODUCT_W'(terms.re_re) - PRODUCT_W'(terms.im_im);
+    result.im = PRODUCT_W'(terms.re_im) <<< 1;
+    return result;
+  endfunction
+
+  // a - shifted + sum, the loop's add. One carry-save row takes the three operands, with the
+  // +1 of the negation in the free low bit of the carry row. The carry-propagate add then
+  // selects its upper half by the carry of the lower half, because a single 34-bit carry
+  // chain after the variable shift missed the clock.
+  typedef logic [FOE_AVG_W-LOOP_LOW_W-1:0] high_t;
+
+  function automatic avg_t pf_loop_add(input avg_t a, input avg_t shifted, input avg_t sum);
+    avg_t inverted;
+    avg_t sum_row;
+    logic [FOE_AVG_W-2:0] majority;
+    avg_t carry_row;
+    logic [LOOP_LOW_W:0] low;
+    high_t high_sum;
+    high_t high_carry;
+    high_t high_carry0;
+    high_t high_carry1;
+    inverted = ~shifted;
+    sum_row = a ^ inverted ^ sum;
+    majority = (FOE_AVG_W - 1)'((a & inverted) | (a & sum) | (inverted & sum));
+    carry_row = {majority, 1'b1};
+    low = {1'b0, sum_row[LOOP_LOW_W-1:0]} + {1'b0, carry_row[LOOP_LOW_W-1:0]};
+    high_sum = sum_row[FOE_AVG_W-1:LOOP_LOW_W];
+    high_carry = carry_row[FOE_AVG_W-1:LOOP_LOW_W];
+    high_carry0 = high_sum + high_carry;
+    // The carry-in case gets its own carry-save row, so that synthesis builds two adders
+    // and does not derive it from the first by an increment.
+    high_carry1 = (high_sum ^ high_carry ^ high_t'(1))
+        + ((high_sum & high_carry | (high_sum | high_carry) & high_t'(1)) << 1);
+    return {low[LOOP_LOW_W] ? high_carry1 : high_carry0, low[LOOP_LOW_W-1:0]};
   endfunction
 
   function automatic cplx_t pf_round_cplx(input cproduct_t value, input logic wide,
@@ -388,11 +531,13 @@ module pf_foe
   logic signed [FOE_AVG_W:0] wide_re;
   logic signed [FOE_AVG_W:0] wide_im;
 
-  assign wide_re = (FOE_AVG_W + 1)'(avg_prev.re) - (FOE_AVG_W + 1)'(avg_prev.re >>> avg_alpha_q)
+  assign wide_re = (FOE_AVG_W + 1)'(avg_read_q.re) - (FOE_AVG_W + 1)'(avg_read_q.re >>> avg_alpha_q)
       + (FOE_AVG_W + 1)'(stat_q.re);
-  assign wide_im = (FOE_AVG_W + 1)'(avg_prev.im) - (FOE_AVG_W + 1)'(avg_prev.im >>> avg_alpha_q)
+  assign wide_im = (FOE_AVG_W + 1)'(avg_read_q.im) - (FOE_AVG_W + 1)'(avg_read_q.im >>> avg_alpha_q)
       + (FOE_AVG_W + 1)'(stat_q.im);
 
+  // A forwarded average is the one its block one cycle ahead wrote back
+  `PF_ASSERT(ForwardedAverage, $past(avg_forward) |-> avg_read_q == avg_state_q[avg_ctx])
   `PF_ASSERT(AverageFitsRe, avg_valid |-> (wide_re == (FOE_AVG_W + 1)'(avg_next.re)))
   `PF_ASSERT(AverageFitsIm, avg_valid |-> (wide_im == (FOE_AVG_W + 1)'(avg_next.im)))
   // The mean's bits above the CORDIC width are copies of its sign

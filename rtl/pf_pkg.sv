@@ -197,7 +197,7 @@ package pf_pkg;
   localparam int unsigned LAT_INGRESS = 2;  // pop request to block data
   localparam int unsigned LAT_STORE = 4;  // issue to FFE input
   localparam int unsigned LAT_FFE = 6;
-  localparam int unsigned LAT_FOE = 20;
+  localparam int unsigned LAT_FOE = 30;
   localparam int unsigned LAT_BPS = 14;
   localparam int unsigned LAT_PILOT = 3;
   localparam int unsigned LAT_DEMAP = 4;
