@@ -36,6 +36,7 @@ module pf_foe
   `PF_STATIC_ASSERT(Latency, ROTATE_AT + ROTATE_LAT == LAT_FOE,
                     "FOE stages do not add up to LAT_FOE")
   `PF_STATIC_ASSERT(Parts, P % PART_LANES == 0, "partial sums need whole groups of lanes")
+  `PF_STATIC_ASSERT(ShiftSelects, ALPHA_W == 4, "the one-hot shift selects cover four alpha bits")
 
   typedef logic signed [FOE_STAT_W-1:0] stat_t;
   typedef struct packed {
@@ -224,6 +225,8 @@ module pf_foe
   logic avg_forward;
   cavg_t avg_next;
   logic [ALPHA_W-1:0] avg_alpha_q;
+  logic [3:0] shift_fine_q;  // alpha % 4, one-hot
+  logic [3:0] shift_coarse_q;  // alpha / 4, one-hot
   cavg_t [CONTEXTS-1:0] avg_state_q;
 
   assign shift_alpha = stage_desc[SHIFT_AT].cfg.foe_alpha;
@@ -239,9 +242,11 @@ module pf_foe
   end
 
   always_ff @(posedge clk_i) begin
-    stat_q.re   <= FOE_AVG_W'(stat.re);
-    stat_q.im   <= FOE_AVG_W'(stat.im);
+    stat_q.re <= FOE_AVG_W'(stat.re);
+    stat_q.im <= FOE_AVG_W'(stat.im);
     avg_alpha_q <= shift_alpha;
+    shift_fine_q <= 4'b0001 << shift_alpha[1:0];
+    shift_coarse_q <= 4'b0001 << shift_alpha[3:2];
     if (avg_forward) begin
       avg_read_q <= avg_next;
     end else begin
@@ -261,8 +266,8 @@ module pf_foe
   assign avg_ctx   = stage_desc[AVG_AT].ctx;
 
   always_comb begin
-    avg_next.re = pf_loop_add(avg_read_q.re, avg_read_q.re >>> avg_alpha_q, stat_q.re);
-    avg_next.im = pf_loop_add(avg_read_q.im, avg_read_q.im >>> avg_alpha_q, stat_q.im);
+    avg_next.re = pf_loop_add(avg_read_q.re, pf_shift(avg_read_q.re), stat_q.re);
+    avg_next.im = pf_loop_add(avg_read_q.im, pf_shift(avg_read_q.im), stat_q.im);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -461,6 +466,26 @@ module pf_foe
     result.re = PRODUCT_W'(terms.re_re) - PRODUCT_W'(terms.im_im);
     result.im = PRODUCT_W'(terms.re_im) <<< 1;
     return result;
+  endfunction
+
+  // A >>> alpha in two levels of one-hot selects. They come from their own registers rather
+  // than from the descriptor's alpha, because four alpha bits driving a four-level shifter
+  // made the loop miss the clock.
+  function automatic avg_t pf_shift(input avg_t value);
+    avg_t fine;
+    avg_t coarse;
+    avg_t shifted;
+    fine = '0;
+    for (int unsigned f = 0; f < 4; f++) begin
+      shifted = value >>> f;
+      fine = fine | (shifted & {FOE_AVG_W{shift_fine_q[f]}});
+    end
+    coarse = '0;
+    for (int unsigned c = 0; c < 4; c++) begin
+      shifted = fine >>> (4 * c);
+      coarse  = coarse | (shifted & {FOE_AVG_W{shift_coarse_q[c]}});
+    end
+    return coarse;
   endfunction
 
   // a - shifted + sum, the loop's add. One carry-save row takes the three operands, with the
