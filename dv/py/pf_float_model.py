@@ -247,7 +247,12 @@ class Receiver:
         previous = np.concatenate([self.last_output[:, None], y[:, :-1]], axis=1)
         self.last_output = y[:, -1].copy()
         v = y * np.conj(previous)
-        statistic = np.sum(v ** cfg.power)
+        if cfg.format == "bpsk":
+            # Summed over the outputs before the square, v no longer depends on how a unitary
+            # filter mixes the two streams, so a CMA output that mixes them keeps the tone.
+            statistic = np.sum(np.sum(v, axis=0) ** 2)
+        else:
+            statistic = np.sum(v ** cfg.power)
         self.foe_average += (statistic - self.foe_average) / 2 ** cfg.foe_alpha
         frequency = np.angle(self.foe_average) / cfg.power if cfg.foe_en else 0.0
         phase = self.carrier + frequency * np.arange(1, cfg.syms + 1)

@@ -112,12 +112,17 @@ result = link(["--format", "bpsk", "--snr-db", "8", "--blocks", "1500", "--pilot
                "--freq-offset-hz", "2e7", "--dgd-ps", "20", "--linewidth-hz", "1e5", "--mu-cma", "5"])
 check(f"bpsk BER {result['ber']:.1e}", result["ber"] < 1e-3 and "lost" not in [kind for kind, _ in result["events"]])
 
-# A CMA output that mixes the two BPSK streams has no second-power tone, so
-# the frequency estimate wanders until decision-directed mode separates them.
+# Sent on an elliptical state, the streams stay mixed through CMA, since the mix has a
+# constant modulus. The frequency estimate squares the sum of both outputs' products, which
+# the mix leaves unchanged, so it holds until decision-directed mode separates them.
 result = link(["--format", "bpsk", "--snr-db", "8", "--blocks", "1500", "--pilot-period", "40", "--elliptical", "--no-foe"])
 check(f"bpsk elliptical state, FOE off, BER {result['ber']:.1e}", result["ber"] < 1e-3)
 result = link(["--format", "bpsk", "--snr-db", "8", "--blocks", "1500", "--pilot-period", "40", "--elliptical"])
-known_failure(f"bpsk elliptical state, FOE on, BER {result['ber']:.1e}", result["ber"] < 1e-3)
+check(f"bpsk elliptical state, FOE on, BER {result['ber']:.1e}", result["ber"] < 1e-3)
+result = link(["--format", "bpsk", "--snr-db", "8", "--blocks", "1500", "--pilot-period", "40", "--elliptical",
+               "--freq-offset-hz", "2e7", "--linewidth-hz", "1e5", "--dgd-ps", "20"])
+check(f"bpsk elliptical state, FOE on, 20 MHz offset, BER {result['ber']:.1e}",
+      result["ber"] < 1e-3 and "lost" not in [kind for kind, _ in result["events"]])
 
 # RADIUS-DIRECTED MODE
 result = link(["--format", "16qam", "--snr-db", "22", "--blocks", "1500", "--pilot-period", "128", "--rde",
