@@ -336,15 +336,28 @@ Frequency offset
 The statistic of block ``b`` uses the FFE outputs and the context's last FFE
 output of the previous block (``y_o[-1]``, zero for the restart block)::
 
-  v = sat(rnd(y_o[k] * conj(y_o[k-1]), sv), 12)     component by component
-  w = sat(rnd(v * v, sw), 12)
-  q = sat(rnd(w * w, sw), 12)
-  S_b = sum over o, k of q (quarter-turn formats) or of w (half-turn formats)
+  v_o = sat(rnd(y_o[k] * conj(y_o[k-1]), sv), 12)   component by component
+  w_o = sat(rnd(v_o * v_o, sw), 12)
+  q_o = sat(rnd(w_o * w_o, sw), 12)
+  S_b = sum over o, k of q_o (DP-QPSK, DP-16-QAM) or of w_o (DP-8-QAM)
+
+DP-BPSK squares the sum of both outputs' ``v`` at the same ``k``::
+
+  V = sat(v_x + v_y, 12)                             component by component
+  W = sat(rnd(V * V, sw), 12)
+  S_b = sum over k of W
 
 The shifts and the power depend on the format. The half-turn formats remove
 the modulation with the second power and the quarter-turn formats with the
 fourth. The larger shifts keep the 16-QAM and 8-QAM outer points from
 clipping at the recommended ``sym_level`` of 128.
+
+A unitary mix of two real streams ``a`` and ``b`` on the two outputs leaves
+``v_x + v_y`` unchanged, apart from noise and rounding: it is
+``(a_k a_(k-1) + b_k b_(k-1))`` times the phase step in every case. CMA
+cannot separate two BPSK streams sent on an elliptical polarization state,
+and each mixed output (``(a + jb)/sqrt(2)``) has no second-power tone of its
+own, so the DP-BPSK statistic must not be formed per output.
 
 .. list-table::
    :header-rows: 1
@@ -357,7 +370,7 @@ clipping at the recommended ``sym_level`` of 128.
    * - DP-BPSK
      - 6
      - 9
-     - sum of ``w``
+     - sum of ``W``
      - ``a_b >>> 1``
    * - DP-QPSK
      - 6

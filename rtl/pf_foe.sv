@@ -124,8 +124,8 @@ module pf_foe
   // Every product is registered alone, and the next stage adds the products of a component
   // with the rounding constant, then shifts and saturates. The first product takes three
   // multiplies, each cut into three at its sum or difference factor, because four whole
-  // multiplies from the input registers missed the clock. The half-turn formats sum w, which
-  // enters the last product stage shifted up so that its rounding returns it unchanged.
+  // multiplies from the input registers missed the clock. DP-8-QAM sums w, which enters the
+  // last product stage shifted up so that its rounding returns it unchanged.
   typedef logic signed [MUL_W-1:0] mul_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef struct packed {
@@ -150,18 +150,22 @@ module pf_foe
 
   logic v_wide;
   logic w_wide;
+  logic w_pair;
   logic q_half;
   logic q_wide;
   conj_terms_t [POLS-1:0][P-1:0] v_terms_q;
   sym_block_t v_q;
   square_terms_t [POLS-1:0][P-1:0] w_terms_q;
+  sym_block_t v_late_q;
+  sym_block_t w_next;
   sym_block_t w_q;
   square_terms_t [POLS-1:0][P-1:0] q_terms_q;
   sym_block_t q_q;
 
   assign v_wide = pf_wide_v(stage_desc[V_AT+1].cfg.format);
   assign w_wide = stage_desc[V_AT+3].cfg.format == FMT_16QAM;
-  assign q_half = pf_half_turn(stage_desc[V_AT+4].cfg.format);
+  assign w_pair = stage_desc[V_AT+3].cfg.format == FMT_BPSK;
+  assign q_half = stage_desc[V_AT+4].cfg.format == FMT_8QAM;
   assign q_wide = stage_desc[V_AT+5].cfg.format == FMT_16QAM;
 
   for (genvar o = 0; o < POLS; o++) begin : g_pol
@@ -180,9 +184,8 @@ module pf_foe
             pf_conj_sum(v_terms_q[o][k]), v_wide, FOE_V_SHIFT, FOE_V_WIDE_SHIFT
         );
         w_terms_q[o][k] <= pf_square_terms(v_q[o][k]);
-        w_q[o][k] <= pf_round_cplx(
-            pf_square_sum(w_terms_q[o][k]), w_wide, FOE_SQ_SHIFT, FOE_SQ_WIDE_SHIFT
-        );
+        v_late_q[o][k] <= v_q[o][k];
+        w_q[o][k] <= w_next[o][k];
         if (q_half) begin
           q_terms_q[o][k].re_re <= MUL_W'(w_q[o][k].re) <<< FOE_SQ_SHIFT;
           q_terms_q[o][k].im_im <= '0;
@@ -193,6 +196,23 @@ module pf_foe
         q_q[o][k] <= pf_round_cplx(
             pf_square_sum(q_terms_q[o][k]), q_wide, FOE_SQ_SHIFT, FOE_SQ_WIDE_SHIFT
         );
+      end
+    end
+  end
+
+  // DP-BPSK squares the sum of both polarizations' v in the last product stage, because that
+  // sum does not change when a unitary filter mixes the two streams. A CMA output that
+  // mixes them has no second-power tone of its own.
+  always_comb begin
+    for (int unsigned k = 0; k < P; k++) begin
+      for (int unsigned o = 0; o < POLS; o++) begin
+        w_next[o][k] =
+            pf_round_cplx(pf_square_sum(w_terms_q[o][k]), w_wide, FOE_SQ_SHIFT, FOE_SQ_WIDE_SHIFT);
+      end
+      if (w_pair) begin
+        w_next[0][k].re = pf_sat_sum(v_late_q[0][k].re, v_late_q[1][k].re);
+        w_next[0][k].im = pf_sat_sum(v_late_q[0][k].im, v_late_q[1][k].im);
+        w_next[1][k] = '0;
       end
     end
   end
@@ -517,6 +537,15 @@ module pf_foe
     high_carry1 = (high_sum ^ high_carry ^ high_t'(1))
         + ((high_sum & high_carry | (high_sum | high_carry) & high_t'(1)) << 1);
     return {low[LOOP_LOW_W] ? high_carry1 : high_carry0, low[LOOP_LOW_W-1:0]};
+  endfunction
+
+  function automatic sym_t pf_sat_sum(input sym_t a, input sym_t b);
+    logic signed [SYM_W:0] sum;
+    sum = (SYM_W + 1)'(a) + (SYM_W + 1)'(b);
+    if (sum[SYM_W] != sum[SYM_W-1]) begin
+      return {sum[SYM_W], {(SYM_W - 1) {!sum[SYM_W]}}};
+    end
+    return SYM_W'(sum);
   endfunction
 
   function automatic cplx_t pf_round_cplx(input cproduct_t value, input logic wide,

@@ -48,11 +48,34 @@ int64_t Foe::cordic(int64_t x, int64_t y) {
   return to_signed16(a);
 }
 
-Cplx Foe::term(int format, const Cplx& y, const Cplx& prev) {
-  const Cplx v = sat_rnd(mul_conj(y, prev), V_SHIFT[format & 3], 12);
+namespace {
+
+// w or q of one polarization's v
+Cplx power(int format, const Cplx& v) {
   const Cplx w = sat_rnd(mul(v, v), W_SHIFT[format & 3], 12);
   if (half_turn(format)) return w;
   return sat_rnd(mul(w, w), W_SHIFT[format & 3], 12);
+}
+
+}  // namespace
+
+Cplx Foe::term(int format, const Cplx y[2], const Cplx prev[2]) {
+  const int sv = V_SHIFT[format & 3], sw = W_SHIFT[format & 3];
+  const Cplx x_v = sat_rnd(mul_conj(y[0], prev[0]), sv, 12);
+  const Cplx y_v = sat_rnd(mul_conj(y[1], prev[1]), sv, 12);
+  if (format == FMT_BPSK) {
+    const Cplx v = {sat(x_v.re + y_v.re, 12), sat(x_v.im + y_v.im, 12)};
+    return sat_rnd(mul(v, v), sw, 12);
+  }
+  const Cplx x_term = power(format, x_v);
+  const Cplx y_term = power(format, y_v);
+  return {x_term.re + y_term.re, x_term.im + y_term.im};
+}
+
+Cplx Foe::term(int format, const Cplx& y, const Cplx& prev) {
+  const Cplx pair[2] = {y, {}};
+  const Cplx silent[2] = {prev, {}};
+  return term(format, pair, silent);
 }
 
 int64_t Foe::frequency_of(int format, int64_t angle) {
@@ -64,16 +87,17 @@ SymBlock Foe::process(const Config& cfg, const SymBlock& y, std::vector<int64_t>
 
   // STATISTIC
   Cplx stat;
-  for (int o = 0; o < 2; ++o) {
-    Cplx prev = last_[o];
-    for (int k = 0; k < syms; ++k) {
-      const Cplx part = term(cfg.format, y[o][k], prev);
-      stat.re += part.re;
-      stat.im += part.im;
-      prev = y[o][k];
-    }
-    last_[o] = y[o][syms - 1];
+  Cplx prev[2] = {last_[0], last_[1]};
+  for (int k = 0; k < syms; ++k) {
+    const Cplx now[2] = {y[0][k], y[1][k]};
+    const Cplx part = term(cfg.format, now, prev);
+    stat.re += part.re;
+    stat.im += part.im;
+    prev[0] = now[0];
+    prev[1] = now[1];
   }
+  last_[0] = y[0][syms - 1];
+  last_[1] = y[1][syms - 1];
 
   // AVERAGE AND ANGLE
   average_.re = average_.re - shr(average_.re, cfg.foe_alpha) + stat.re;

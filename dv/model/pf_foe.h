@@ -15,7 +15,10 @@ class Foe {
   SymBlock process(const Config& cfg, const SymBlock& y, std::vector<int64_t>& phi);
 
   static int64_t cordic(int64_t x, int64_t y);  // signed 16-bit angle
-  // Statistic term of y after prev, w or q with the format's shifts
+  // Statistic term of one lane with the format's shifts: w of the sum of both polarizations'
+  // v for DP-BPSK, else the sum of each polarization's w or q.
+  static Cplx term(int format, const Cplx y[2], const Cplx prev[2]);
+  // The same with the second polarization silent
   static Cplx term(int format, const Cplx& y, const Cplx& prev);
   static int64_t frequency_of(int format, int64_t angle);
 

@@ -148,6 +148,15 @@ void test_foe() {
   check_point(Foe::term(FMT_8QAM, outer, outer_prev), {-864, 1152}, "8-QAM outer w");
   check_point(Foe::term(FMT_16QAM, outer, outer_prev), {-18, -61}, "16-QAM outer q");
 
+  // DP-BPSK squares the sum of both polarizations' v. Sent as x = a + jb, y = ja + b, the
+  // pair a = b = 1 after a = b = 1 gives v = 313 + 313 and w = 765, and a = 1, b = -1 after
+  // it gives v = -312j + 313j and w = 0.
+  const Cplx same[2] = {{100, 100}, {100, 100}};
+  const Cplx turned[2] = {{100, -100}, {-100, 100}};
+  check_point(Foe::term(FMT_BPSK, same, same), {765, 0}, "BPSK w of the summed v");
+  check_point(Foe::term(FMT_BPSK, turned, same), {0, 0}, "BPSK v that cancel");
+  check_point(Foe::term(FMT_QPSK, same, same), {142, 0}, "QPSK sums q per polarization");
+
   check(Foe::frequency_of(FMT_BPSK, -1001) == -501, "BPSK f = a >>> 1", -501,
         Foe::frequency_of(FMT_BPSK, -1001));
   check(Foe::frequency_of(FMT_8QAM, 1001) == 500, "8-QAM f = a >>> 1", 500,

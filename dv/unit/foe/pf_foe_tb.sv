@@ -100,24 +100,36 @@ module pf_foe_tb;
       for (int o = 0; o < POLS; o++) last[c][o] = '{0, 0};
     end
 
-    // Statistic
+    // Statistic, DP-BPSK from the square of both polarizations' v summed
     stat_re = 0;
     stat_im = 0;
-    for (int o = 0; o < POLS; o++) begin
-      for (int k = 0; k < P; k++) begin
+    for (int k = 0; k < P; k++) begin
+      value_t v[POLS];
+      for (int o = 0; o < POLS; o++) begin
         value_t now;
-        value_t v;
-        value_t w;
-        value_t q;
         now.re = longint'(yin[o][k].re);
         now.im = longint'(yin[o][k].im);
-        v.re = rnd_sat(now.re * last[c][o].re + now.im * last[c][o].im, sv);
-        v.im = rnd_sat(now.im * last[c][o].re - now.re * last[c][o].im, sv);
-        w = square(v, sw);
-        q = square(w, sw);
-        stat_re += half_turn(desc.cfg.format) ? w.re : q.re;
-        stat_im += half_turn(desc.cfg.format) ? w.im : q.im;
+        v[o].re = rnd_sat(now.re * last[c][o].re + now.im * last[c][o].im, sv);
+        v[o].im = rnd_sat(now.im * last[c][o].re - now.re * last[c][o].im, sv);
         last[c][o] = now;
+      end
+      if (desc.cfg.format == FMT_BPSK) begin
+        value_t pair;
+        value_t w;
+        pair.re = sat12(v[0].re + v[1].re);
+        pair.im = sat12(v[0].im + v[1].im);
+        w = square(pair, sw);
+        stat_re += w.re;
+        stat_im += w.im;
+      end else begin
+        for (int o = 0; o < POLS; o++) begin
+          value_t w;
+          value_t q;
+          w = square(v[o], sw);
+          q = square(w, sw);
+          stat_re += half_turn(desc.cfg.format) ? w.re : q.re;
+          stat_im += half_turn(desc.cfg.format) ? w.im : q.im;
+        end
       end
     end
 
