@@ -87,16 +87,16 @@ its budget exactly, padding with registers where it is faster.
      - 10
      - descriptor, FFE outputs
    * - BPS input (``AT_BPS``)
-     - 30
+     - 40
      - descriptor, FOE outputs, lane phases
    * - pilot input (``AT_PILOT``)
-     - 44
+     - 54
      - descriptor, BPS outputs, adaptation feed
    * - demapper input (``AT_DEMAP``)
-     - 47
+     - 57
      - descriptor, streams, pilot mask, lock
    * - egress queue write (``AT_EGRESS``)
-     - 51
+     - 61
      - descriptor, LLR fields, count, lock
    * - tap update written (``UPDATE_DEADLINE``)
      - at most 92
@@ -178,24 +178,82 @@ between an update write and its target's issue.
 Frequency estimator
 -------------------
 
-``pf_foe`` runs in 20 stages. Each product ``v``, ``w`` and ``q`` is a
-complex multiply in one stage, and ``w`` and ``q`` are rounded and saturated
-in the stage after their multiply. Partial sums over both polarizations
-follow, then the block statistic. The per-context average keeps
-``foe_alpha`` fraction bits on 34 bits and closes in a single stage with the
-variable shift and one three-input add. Its context select and ``foe_alpha``
-come from registers. The mean (the average shifted down by ``foe_alpha``)
-feeds the CORDIC, and a zero mean forces the angle to 0 through a flag that
-travels beside the CORDIC stages.
+``pf_foe`` runs in 30 stages (``LAT_FOE``), counted below from ``AT_FOE``.
+The unit registers its inputs, because a unit is laid out alone with 40% of
+the period spent outside each port. Each stage holds at most one multiply,
+and each product is registered before the stage that sums, rounds and
+saturates it.
 
-The vectoring CORDIC takes seven stages of two iterations. The first stage
-folds the pre-rotation into the first iteration, because after it ``X`` is
-``|x| + |y|`` and ``Y`` is ``+-(|y| - |x|)``, which are single sums of the
-inputs. In every stage the second iteration forms both directions, and the
-sign of ``Y`` from the first iteration selects one at the end. The phase ramp
-and the per-context phase accumulator follow, and the derotation reads the
-FFE outputs from a RAM delay line, so the estimate of a block is applied to
-that same block.
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0
+     - input registers, with ``re + im`` and ``re - im`` of every symbol;
+       read and write of the context's last symbols
+   * - 1
+     - three products per lane for ``y * conj(e)``, each cut into three
+       pieces of its 13-bit factor
+   * - 2
+     - ``v``: sum of the pieces, rounding and saturation
+   * - 3
+     - square products of ``v``; ``v`` delayed
+   * - 4
+     - ``w``: rounding and saturation, or for DP-BPSK ``sat(v_x + v_y)`` in
+       the first polarization and zero in the second
+   * - 5
+     - square products of ``w``, or for DP-8-QAM ``w`` shifted up by 9 bits
+   * - 6
+     - ``q``: rounding and saturation
+   * - 7
+     - partial sums over eight lanes of both polarizations
+   * - 8
+     - block statistic; the context's average is read, and the one-hot
+       selects of its shift are formed from ``foe_alpha``
+   * - 9
+     - average loop, written back to the context's state
+   * - 10
+     - mean (the average shifted down by ``foe_alpha``), its zero flag, and
+       the CORDIC's pre-rotation signs and folded operands
+   * - 11 to 24
+     - CORDIC, one iteration per stage
+   * - 25
+     - frequency from the angle, phase ramp
+   * - 26
+     - phase accumulator loop
+   * - 27 to 29
+     - derotation (``pf_rotate``) of the delayed FFE outputs
+
+The first product uses three multiplies in place of four, with
+``re = e.re*(y.re + y.im) - y.im*(e.re - e.im)`` and
+``im = e.re*(y.re + y.im) - y.re*(e.re + e.im)``. Each input bit then reaches
+two multipliers, not four, and the pieces keep every carry chain short
+enough for the stage. For DP-8-QAM the multiply stage of ``q`` passes ``w``
+shifted up by 9 bits, which the rounding stage returns unchanged. DP-BPSK
+takes its square in the same stage from the pair sum, so the summing stages
+are shared by all formats.
+
+Three per-context recurrences close in one stage each: the last symbols in
+stage 0, the average in stage 9 and the phase accumulator in stage 26. The
+average is read in stage 8. When the block one cycle ahead is in the loop
+with the same context, its result has not been written back yet, so the
+read register takes that block's sum instead. The average keeps
+``foe_alpha`` fraction bits on 34 bits, and its loop holds the shift, one
+carry-save row and a carry-select add. The shift takes two levels of one-hot
+selects (``foe_alpha`` modulo 4 and divided by 4) from their own registers.
+A zero mean forces the angle to 0 through a flag that travels beside the
+CORDIC stages.
+
+The vectoring CORDIC folds the pre-rotation into its first iteration. After
+the pre-rotation ``X`` is ``|x| + |y|`` and ``Y`` is ``+-(|y| - |x|)``,
+which are single sums of the inputs with their signs in the operands and
+carry-ins. The signs and the sign-folded operands (the ones' complement of
+a negative input) are registered in stage 10, so every later stage holds
+one iteration.
+The phase ramp and the per-context phase accumulator follow, and the
+derotation reads the FFE outputs from a RAM delay line, so the estimate of a
+block is applied to that same block.
 
 Every format-dependent choice is made from the descriptor of the stage that
 uses it (``desc.cfg.format``):
@@ -219,7 +277,7 @@ uses it (``desc.cfg.format``):
      - 9
      - 11
    * - summed value
-     - ``w``
+     - ``W`` of ``v_x + v_y``
      - ``q``
      - ``w``
      - ``q``
@@ -228,10 +286,6 @@ uses it (``desc.cfg.format``):
      - ``a >>> 2``
      - ``a >>> 1``
      - ``a >>> 2``
-
-For the half-turn formats the multiply stage of ``q`` passes ``w`` shifted
-up by 9 bits, which the rounding stage returns unchanged, so the summing
-stages are shared by all formats.
 
 Phase search
 ------------
@@ -505,7 +559,7 @@ clock.
    * - 10, 11
      - step-size shift, rounding and saturation
    * - 12
-     - orthogonality constraint, update registered at ``t0 + 57``
+     - orthogonality constraint, update registered at ``t0 + 67``
 
 The period count and the mode flag of each context are flops, read and
 written in cycle 1. The mode is decided there from the count and the block's

@@ -152,6 +152,24 @@ A run is declared in ``dv/tests.mk`` with ``pf_tb_vectors`` for its channel
 and ``pf_tb_test`` with the test ``vector_run``. The target name is passed as
 ``+name`` and is the ``NAME`` of the result line.
 
+Floating-point model checks
+---------------------------
+
+``dv/py/test_pf_float_model.py`` (``py_float_model``) runs the pilot lock on
+synthetic lanes, the decisions, metrics and labels, and short links of every
+format through the floating-point model, each against a BER bound.
+
+DP-BPSK on an elliptical polarization state once failed there with the
+frequency estimate on (BER 0.5). Sent as ``x = (a + jb)/sqrt(2)`` and
+``y = (ja + b)/sqrt(2)``, both outputs have a constant modulus, so CMA leaves
+the streams mixed, and a mixed output squared gives ``j*a*b``, which has no
+mean. The estimate of each output then wandered, and decision-directed mode
+never locked on a turning constellation. The statistic now squares the sum of
+both outputs' ``y[k] * conj(y[k-1])``, which a unitary mix does not change.
+Two checks cover it, one on the plain channel and one with a 20 MHz offset,
+100 kHz linewidth and 20 ps DGD, both with the estimate on. ``bpsk_elliptical``
+runs the same case through the engine, bit-exact against the model.
+
 Unit benches
 ------------
 
