@@ -117,11 +117,16 @@ yet, and the known-issues list in the README carries it.
    * - S2
      - DP-BPSK on an elliptical polarization state
        (``x = (a + jb)/sqrt(2)``, ``y = (ja + b)/sqrt(2)``) has constant
-       modulus on both outputs, so CMA never separates the streams.
+       modulus on both outputs, so CMA never separates the streams. A mixed
+       output has no second-power tone, so the frequency estimate of each
+       output wanders.
      - high
      - The orthogonality constraint stays on in every mode for DP-BPSK.
+       The DP-BPSK frequency statistic squares the sum of both outputs'
+       ``v``, which the mix does not change.
      - ``bpsk_elliptical`` (the streams separate and the bits after lock
-       are error-free, bit-exact against the model)
+       are error-free, bit-exact against the model); ``py_float_model``
+       with the estimate on
    * - S3
      - A context commits to zero groups while its sink is stalled. It then
        owns no egress cycle and its queued blocks never leave.
