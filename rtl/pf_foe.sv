@@ -151,7 +151,7 @@ module pf_foe
   logic v_wide;
   logic w_wide;
   logic w_pair;
-  logic q_half;
+  logic q_pass;
   logic q_wide;
   conj_terms_t [POLS-1:0][P-1:0] v_terms_q;
   sym_block_t v_q;
@@ -165,7 +165,7 @@ module pf_foe
   assign v_wide = pf_wide_v(stage_desc[V_AT+1].cfg.format);
   assign w_wide = stage_desc[V_AT+3].cfg.format == FMT_16QAM;
   assign w_pair = stage_desc[V_AT+3].cfg.format == FMT_BPSK;
-  assign q_half = stage_desc[V_AT+4].cfg.format == FMT_8QAM;
+  assign q_pass = stage_desc[V_AT+4].cfg.format == FMT_8QAM;
   assign q_wide = stage_desc[V_AT+5].cfg.format == FMT_16QAM;
 
   for (genvar o = 0; o < POLS; o++) begin : g_pol
@@ -186,7 +186,7 @@ module pf_foe
         w_terms_q[o][k] <= pf_square_terms(v_q[o][k]);
         v_late_q[o][k] <= v_q[o][k];
         w_q[o][k] <= w_next[o][k];
-        if (q_half) begin
+        if (q_pass) begin
           q_terms_q[o][k].re_re <= MUL_W'(w_q[o][k].re) <<< FOE_SQ_SHIFT;
           q_terms_q[o][k].im_im <= '0;
           q_terms_q[o][k].re_im <= MUL_W'(w_q[o][k].im) <<< (FOE_SQ_SHIFT - 1);
