@@ -511,7 +511,8 @@ products, which are added in the rounding stage.
 
 The Y error is zero in CMA mode and, for DP-BPSK, in every mode. The same
 condition replaces the Y rows of the update by the constrained copies of the
-X rows in cycle 12. ``mu_cma`` applies in CMA mode and ``mu_dd`` otherwise.
+X rows in cycle 12. ``mu_dd`` applies in decision-directed mode and
+``mu_cma`` in CMA and radius-directed mode.
 
 The gradient bank holds one set of ``4*TAPS`` complex 30-bit accumulators
 per context in flops. Blocks of one context can arrive back to back, so the

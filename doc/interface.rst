@@ -297,8 +297,11 @@ where ``mu`` follows the mode of the block ending the period.
 A block is in CMA mode when fewer than ``cma_periods`` update periods have
 ended since the restart block (the count saturates at 4095). Otherwise it is
 in radius-directed mode when ``rde`` is set and in decision-directed mode
-when it is clear. ``mu`` is ``mu_cma`` in CMA mode and ``mu_dd`` in the other
-two.
+when it is clear. ``mu`` is ``mu_dd`` in decision-directed mode and ``mu_cma``
+in the other two. The radius-directed error is formed like the CMA error and
+has its scale. For the same radial deviation it is 4 to 36 times the
+decision-directed error on the three 16-QAM rings at the recommended level,
+so a step chosen for decisions would make it unstable.
 
 CMA error, for output X only: ``m = (y.re^2 + y.im^2) >>> 8``,
 ``e = sat(rnd(y*(cma_radius - m), 6), 12)`` component by component. In CMA mode

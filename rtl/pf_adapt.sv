@@ -493,7 +493,8 @@ module pf_adapt
   logic [POLS-1:0][POLS-1:0][TAPS-1:0] half_re_q;  // rounding bit below the shift
   logic [POLS-1:0][POLS-1:0][TAPS-1:0] half_im_q;
 
-  assign mu = cma_q[ST_SUM] ? stage_desc[ST_SUM].cfg.mu_cma : stage_desc[ST_SUM].cfg.mu_dd;
+  // The radius-directed error has the CMA error's scale, so it takes the CMA step.
+  assign mu = dd_q[ST_SUM] ? stage_desc[ST_SUM].cfg.mu_dd : stage_desc[ST_SUM].cfg.mu_cma;
 
   always_ff @(posedge clk_i) begin
     for (int o = 0; o < POLS; o++) begin

@@ -100,7 +100,7 @@ bool Adapt::process(const Config& cfg, int64_t n, const Block& ext, const SymBlo
   if ((n + 1) % period != 0) return false;
   periods_ = std::min<int64_t>(periods_ + 1, 4095);
   const bool formed = cfg.adapt_en;
-  if (formed) form(orthogonal, block_mode == CMA ? cfg.mu_cma : cfg.mu_dd, delta);
+  if (formed) form(orthogonal, block_mode == DECISION ? cfg.mu_dd : cfg.mu_cma, delta);
   gradient_ = TapSet(taps);
   return formed;
 }

@@ -295,16 +295,16 @@ void test_modes() {
   check_point(delta.at(1, 1, 3), {26, 88}, "BPSK Y follows X by orthogonality");
   check_point(delta.at(1, 0, 3), {0, 0}, "BPSK Y error is zero");
 
-  // Radius-directed on 16-QAM, error 1172 - j391 on both outputs, mu_dd 1
+  // Radius-directed on 16-QAM, error 1172 - j391 on both outputs, with the CMA step of 1
   AdaptCase radius;
   radius.y[0][0] = radius.y[1][0] = {300, -100};
   cfg.format = FMT_16QAM;
   cfg.rde = 1;
-  cfg.mu_cma = 0;
-  cfg.mu_dd = 1;
+  cfg.mu_cma = 1;
+  cfg.mu_dd = 0;
   delta = radius.run(cfg, &formed, &mode);
   check(mode == Adapt::RADIUS, "rde set gives radius-directed", Adapt::RADIUS, mode);
-  check_point(delta.at(0, 0, 3), {977, -977}, "radius update with mu_dd");
+  check_point(delta.at(0, 0, 3), {977, -977}, "radius update with mu_cma");
   check_point(delta.at(1, 0, 3), {977, -977}, "radius update of output Y");
 
   cfg.cma_periods = 1;

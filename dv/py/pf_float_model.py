@@ -295,7 +295,7 @@ class Receiver:
         if (n + 1) % cfg.period:
             return
         if cfg.adapt_en:
-            mu = cfg.mu_cma if cma else cfg.mu_dd
+            mu = cfg.mu_cma if cma or cfg.rde else cfg.mu_dd
             delta = self.gradient * 2.0 ** -(mu + 20)
             if constrained:
                 delta[1, 1] = np.conj(delta[0, 0, ::-1])

@@ -354,7 +354,7 @@ module pf_adapt_tb;
       if (context_state[ctx].periods < 4095) context_state[ctx].periods++;
       if (cfg.adapt_en) begin
         int mu;
-        mu = (mode == ModeCma) ? int'(cfg.mu_cma) : int'(cfg.mu_dd);
+        mu = (mode == ModeDd) ? int'(cfg.mu_dd) : int'(cfg.mu_cma);
         result = '0;
         result.valid = 1'b1;
         result.ctx = CTX_W'(ctx);
