@@ -214,6 +214,7 @@ module pf_tb;
   int ch_due[CONTEXTS];  // beats earned and not yet sent
   int ch_pair_next = -1;
   bit ch_truth = 1'b0;  // record what context 0 sends for the channel analysis
+  bit truth_all = 1'b0;  // record what every context sends, for its own bit count
   longint ch_symbol[CONTEXTS];
   int unsigned ch_rng[CONTEXTS];
   int ch_line[CONTEXTS];
@@ -322,6 +323,11 @@ module pf_tb;
         bits_pilot.push_back(pos == 0 || pos == 1);
         bits_x.push_back(value[0]);
         bits_y.push_back(value[1]);
+      end
+      if (truth_all) begin
+        src_pilot[ctx].push_back(pos == 0 || pos == 1);
+        src_x[ctx].push_back(value[0]);
+        src_y[ctx].push_back(value[1]);
       end
       ch_symbol[ctx]++;
     end
@@ -475,6 +481,15 @@ module pf_tb;
   int file_seq0 = 0;
   int misaligned = 0;
 
+  // Bit count of every context's own source
+  int src_x[CONTEXTS][$];
+  int src_y[CONTEXTS][$];
+  bit src_pilot[CONTEXTS][$];
+  int src_seq0[CONTEXTS];
+  longint ctx_bits[CONTEXTS];
+  longint ctx_errors[CONTEXTS];
+  int ctx_misaligned[CONTEXTS];
+
   task automatic scoreboard_reset();
     for (int c = 0; c < CONTEXTS; c++) begin
       in_seq[c] = 0;
@@ -593,6 +608,7 @@ module pf_tb;
       sb_lock_symbols[ctx] = longint'(seq_ahead(sb_restart_seq[ctx], seq) + 1) * P;
 
     if (analyze && ctx == 0) analyze_beat(seq, count, data, lock, int'(epoch_cfg[ctx][epoch][0] & 3));
+    if (truth_all) count_bits(ctx, seq, count, data, lock, int'(epoch_cfg[ctx][epoch][0] & 3));
     sb_lock[ctx] = lock;
     sb_checked++;
     sb_per_ctx[ctx]++;
@@ -643,6 +659,38 @@ module pf_tb;
         if (m >= 0 && m < bits_x.size()) bits_checked += width;
       end
       if (errors > 0) sym_errors[m] = errors;
+    end
+  endfunction
+
+  // Counts the bits of a beat that follows a locked beat, as analyze_beat does for context 0
+  function automatic void count_bits(int ctx, int seq, int count, logic [OUT_W-1:0] data, bit lock,
+                                     int format);
+    int block = seq_ahead(src_seq0[ctx], seq);
+    int width = format_bits(format);
+    int sent_symbols = src_pilot[ctx].size();
+    int field = 0;
+    int lanes = 0;
+    if (!(lock && sb_lock[ctx])) return;
+    for (int k = 0; k < int'(P); k++) begin
+      int m = block * int'(P) + k - int'(LAG);
+      if (m < 0 || m >= sent_symbols || !src_pilot[ctx][m]) lanes++;
+    end
+    if (count != 2 * width * lanes) begin
+      ctx_misaligned[ctx]++;
+      return;
+    end
+    for (int k = 0; k < int'(P); k++) begin
+      int m = block * int'(P) + k - int'(LAG);
+      bit known = m >= 0 && m < sent_symbols;
+      if (known && src_pilot[ctx][m]) continue;
+      for (int p = 0; p < 2; p++) begin
+        int value = !known ? 0 : (p == 0 ? src_x[ctx][m] : src_y[ctx][m]);
+        for (int i = 0; i < width; i++) begin
+          if (known) ctx_errors[ctx] += longint'(value[width-1-i] != data[5*(field+i)+4]);
+        end
+        field += width;
+        if (known) ctx_bits[ctx] += width;
+      end
     end
   endfunction
 

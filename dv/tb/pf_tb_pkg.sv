@@ -149,7 +149,7 @@ package pf_tb_pkg;
     return format == FORMAT_BPSK ? 0 : (format == FORMAT_16QAM ? 3 : 1);
   endfunction
 
-  // Recommended scale with loop gains that hold at the source levels of the testbench
+  // Recommended settings of the format, at the source levels of the testbench
   function automatic cfg_t cfg_format(int format, int groups, int pilot_period);
     cfg_t c = cfg_default();
     c.format = format;
@@ -158,8 +158,10 @@ package pf_tb_pkg;
     c.sym_level = 128;
     c.cma_radius = format_radius(format);
     c.cma_periods = 8;
+    c.upd_log2 = 4;
     c.mu_cma = (format == FORMAT_16QAM) ? 8 : (format == FORMAT_8QAM ? 7 : 4);
     c.mu_dd = (format == FORMAT_16QAM) ? 6 : (format == FORMAT_8QAM ? 5 : 3);
+    c.foe_alpha = 10;
     return c;
   endfunction
 

@@ -381,6 +381,21 @@ task automatic truth_start();
   misaligned = 0;
 endtask
 
+// Every context's random source records its symbols, and count_bits checks each context's own
+// bits from its first locked beat on.
+task automatic truth_all_start();
+  for (int c = 0; c < CONTEXTS; c++) begin
+    src_x[c].delete();
+    src_y[c].delete();
+    src_pilot[c].delete();
+    src_seq0[c] = in_seq[c];
+    ctx_bits[c] = 0;
+    ctx_errors[c] = 0;
+    ctx_misaligned[c] = 0;
+  end
+  truth_all = 1'b1;
+endtask
+
 task automatic wait_lock(int ctx, bit locked, int limit);
   int waited = 0;
   while (sb_lock[ctx] != locked) begin
@@ -807,6 +822,7 @@ task automatic format_pass(format_run_t runs[$], int blocks);
     commit(c, cfg);
   end
   truth_start();
+  truth_all_start();
   for (int c = 0; c < runs.size(); c++) channel_start(c, 4 * runs[c].groups, blocks, SOURCE_RANDOM, c + 1);
   drain_and_account();
 
@@ -821,8 +837,15 @@ task automatic format_pass(format_run_t runs[$], int blocks);
     end
     if (sb_lock_symbols[c] < 0) $fatal(1, "pf_tb: %s context %0d (%s) never locked", test_name, c, name);
     if (sb_lock_lost[c] != 0) $fatal(1, "pf_tb: %s context %0d (%s) lost lock", test_name, c, name);
-    $display("pf_tb: %s context %0d %s, lock after %0d symbols, %0d beats", test_name, c, name,
-             sb_lock_symbols[c], sb_per_ctx[c]);
+    $display("pf_tb: %s context %0d %s, lock after %0d symbols, %0d beats, %0d bit errors in %0d bits",
+             test_name, c, name, sb_lock_symbols[c], sb_per_ctx[c], ctx_errors[c], ctx_bits[c]);
+    if (ctx_misaligned[c] != 0)
+      $fatal(1, "pf_tb: %s context %0d (%s) removed the wrong lanes in %0d beats", test_name, c, name,
+             ctx_misaligned[c]);
+    if (ctx_bits[c] == 0) $fatal(1, "pf_tb: %s context %0d (%s) checked no bit", test_name, c, name);
+    if (ctx_errors[c] != 0)
+      $fatal(1, "pf_tb: %s context %0d (%s) has %0d bit errors in %0d bits after lock", test_name, c, name,
+             ctx_errors[c], ctx_bits[c]);
   end
   if (runs[0].period != 0) begin
     if (misaligned != 0) $fatal(1, "pf_tb: %s removed the wrong lanes in %0d beats", test_name, misaligned);
@@ -1129,6 +1152,7 @@ task automatic test_vector_run();
   if ($value$plusargs("mu_dd=%d", value)) cfg.mu_dd = value;
   if ($value$plusargs("cma_periods=%d", value)) cfg.cma_periods = value;
   if ($value$plusargs("foe_alpha=%d", value)) cfg.foe_alpha = value;
+  if ($value$plusargs("foe_en=%d", value)) cfg.foe_en = value;
   $display("pf_tb: %s %s, %0d slots, period %0d, CFG 0x%08h 0x%08h 0x%08h 0x%08h", run_name,
            format_name(format), 4 * groups, period, cfg_word(cfg, 0), cfg_word(cfg, 1), cfg_word(cfg, 2),
            cfg_word(cfg, 3));
