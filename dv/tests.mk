@@ -147,3 +147,40 @@ $(eval $(call pf_tb_test,accuracy_16qam,vector_run,rtl/pf_build_default.f,$(call
 
 .PHONY: accuracy
 accuracy: accuracy_16qam accuracy-model
+
+# CHANNEL RANGES THROUGH THE ENGINE
+# The margin runs of channel-ranges (dv/py/pf_ranges.py) through vector_run on
+# the default build: the same vectors and the same receiver settings per
+# format and share, each beat checked against the model.
+PF_RANGE_CHANNEL   := --pilot-period 64 --linewidth-hz 1e5 --freq-offset-hz 5e6 --blocks 4000 --seed 1
+PF_RANGE_GEN_qpsk  := --format qpsk --level-adc 32 --snr-db 14
+PF_RANGE_GEN_16qam := --format 16qam --level-adc 20 --snr-db 24
+PF_RANGE_BAUD_1    := 1.7e+09
+PF_RANGE_BAUD_8    := 1.36e+10
+PF_RANGE_RX_qpsk_1  := +format=1 +cma_radius=128 +upd_log2=2 +mu_cma=2 +mu_dd=1 +cma_periods=256 +foe_en=1
+PF_RANGE_RX_qpsk_8  := +format=1 +cma_radius=128 +upd_log2=4 +mu_cma=4 +mu_dd=3 +cma_periods=64 +foe_en=1
+PF_RANGE_RX_16qam_1 := +format=3 +cma_radius=845 +upd_log2=2 +mu_cma=5 +mu_dd=1 +cma_periods=256 +foe_en=0
+PF_RANGE_RX_16qam_8 := +format=3 +cma_radius=845 +upd_log2=4 +mu_cma=8 +mu_dd=4 +cma_periods=64 +foe_en=0
+PF_RANGE_RUNS :=
+
+# FORMAT, GROUPS, DGD_PS, SOP_HZ
+define pf_range_run
+PF_RANGE_RUNS += range_$(1)_g$(2)_dgd$(3)_sop$(4)
+$(call pf_tb_vectors,range_$(1)_g$(2)_dgd$(3)_sop$(4),$(PF_RANGE_GEN_$(1)) $(PF_RANGE_CHANNEL) \
+  --baud $(PF_RANGE_BAUD_$(2)) --dgd-ps $(3) --sop-rate-hz $(4))
+$(call pf_tb_test,range_$(1)_g$(2)_dgd$(3)_sop$(4),vector_run,rtl/pf_build_default.f,\
+  $(call PF_TB_VECTORS,range_$(1)_g$(2)_dgd$(3)_sop$(4)) +groups=$(2) +period=64 +sym_level=128 \
+  +llr_scale=16 +llr_width4=0 +foe_alpha=10 $(PF_RANGE_RX_$(1)_$(2)),\
+  $(call PF_TB_VECTOR_FILE,range_$(1)_g$(2)_dgd$(3)_sop$(4)))
+endef
+
+$(foreach f,qpsk 16qam,$(foreach g,1 8,$(foreach d,10 50,$(foreach r,10000 100000,\
+  $(eval $(call pf_range_run,$(f),$(g),$(d),$(r)))))))
+
+.PHONY: channel-ranges-engine
+channel-ranges-engine:
+	+@status=0; $(MAKE) --no-print-directory -k $(PF_RANGE_RUNS) || status=1; \
+	for r in $(PF_RANGE_RUNS); do \
+	  printf '%s %s ' $$r "$$(cat $(BUILD_DIR)/$$r/result 2>/dev/null || echo FAIL)"; \
+	  grep -h 'bit errors in' $(BUILD_DIR)/$$r/run.log 2>/dev/null | sed 's/^pf_tb: [^ ]* //' || echo; \
+	done | tee $(BUILD_DIR)/channel-ranges-engine.txt; exit $$status

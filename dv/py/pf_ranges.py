@@ -13,11 +13,21 @@ import pf_accuracy  # noqa: E402
 CLOCK_HZ = 425e6
 CHANNEL = "--pilot-period 64 --linewidth-hz 1e5 --freq-offset-hz 5e6 --blocks 4000 --seed 1"
 FORMATS = {
-    # format: (generator options, receiver options, SNR with errors to compare, SNR with margin)
-    "qpsk": ("--format qpsk --level-adc 32", "--mu-cma 4 --mu-dd 3 --cma-periods 64", 11, 14),
-    # The frequency estimate stays off for DP-16-QAM, because its average is
-    # biased by the floor of the shift at the recommended level.
-    "16qam": ("--format 16qam --level-adc 20", "--mu-cma 7 --mu-dd 4 --cma-periods 64 --no-foe", 20, 24),
+    # format: (generator options, SNR with errors to compare, SNR with margin)
+    "qpsk": ("--format qpsk --level-adc 32", 11, 14),
+    "16qam": ("--format 16qam --level-adc 20", 20, 24),
+}
+# Receiver settings per format and share. On one group the update period is
+# the shortest legal one, with the steps lowered and the CMA periods raised
+# by the same factor, so that the taps follow 100 kHz SOP rotation. The
+# frequency estimate stays off for DP-16-QAM, because its average is biased
+# by the floor of the shift at the recommended level. The engine runs of
+# dv/tests.mk use the same settings.
+RECEIVER = {
+    ("qpsk", 1): "--upd-log2 2 --mu-cma 2 --mu-dd 1 --cma-periods 256",
+    ("qpsk", 8): "--upd-log2 4 --mu-cma 4 --mu-dd 3 --cma-periods 64",
+    ("16qam", 1): "--upd-log2 2 --mu-cma 5 --mu-dd 1 --cma-periods 256 --no-foe",
+    ("16qam", 8): "--upd-log2 4 --mu-cma 8 --mu-dd 4 --cma-periods 64 --no-foe",
 }
 
 
@@ -30,10 +40,10 @@ def cases():
 
 
 def options(fmt, groups, dgd, sop, snr):
-    generator, receiver, _, _ = FORMATS[fmt]
+    generator = FORMATS[fmt][0]
     baud = CLOCK_HZ * 4 * groups
     channel = (f"{generator} {CHANNEL} --baud {baud:g} --dgd-ps {dgd:g} --sop-rate-hz {sop:g} --snr-db {snr:g}")
-    return channel, f"--groups {groups} {receiver}"
+    return channel, f"--groups {groups} {RECEIVER[fmt, groups]}"
 
 
 def run(name, argv, folder):
@@ -65,7 +75,7 @@ def main(argv=None):
     for fmt, groups, dgd, sop in cases():
         case = f"{fmt}-g{groups}-dgd{dgd}-sop{sop / 1e3:g}k"
         verdicts, locks, figures = {}, {}, {}
-        for kind, snr in (("compare", FORMATS[fmt][2]), ("margin", FORMATS[fmt][3])):
+        for kind, snr in (("compare", FORMATS[fmt][1]), ("margin", FORMATS[fmt][2])):
             name = f"{case}-{kind}"
             channel, receiver = options(fmt, groups, dgd, sop, snr)
             argv_run = shlex.split(f"{channel} {receiver} --driver {args.driver} --label {name} "
