@@ -280,6 +280,15 @@ stored taps exactly when block ``n + D`` is issued, before that block is
 filtered: ``H = sat(H + delta, 22)`` component by component. A commit is
 legal only if ``U * PENDING >= D``.
 
+An update sums ``4U`` gradient terms, so the step per symbol follows
+``mu + upd_log2``. The recommended steps under the formats are for
+``upd_log2`` = 4. The tap loop lags by about ``D + U/2`` blocks, so on a
+small share the period, not the delay, limits how fast the taps can follow
+the channel. To follow 100 kHz polarization rotation on 4 slots we use the
+smallest legal period (``upd_log2`` = 2 at one group) and keep the step per
+symbol and the CMA time: ``mu_cma``, ``mu_dd`` and ``upd_log2`` are lowered
+together and ``cma_periods`` is raised by the same factor as ``U`` falls.
+
 The adapted symbols of a block are ``k_s = s*P/S``, ``s`` = 0 to ``S-1``. For
 each, and each output ``o``, an error ``e_o`` (12-bit complex) is formed and
 the gradient accumulates::
@@ -582,6 +591,11 @@ slip steps are half turns, as for DP-BPSK.
 
 Recommended settings give the FFE output the scale that the fixed shifts
 above assume. The CMA radius is ``E|a|^4 / E|a|^2`` in the units of ``m``.
+The steps are for an input whose constellation level ``L`` is 32 ADC units
+(RMS per real component of 22.6, 32, 55.4 and 71.6 for the four formats) and
+for ``upd_log2`` = 4, which is legal at every share. Every format also takes
+``cma_periods`` = 8, ``foe_alpha`` = 10 and ``foe_en`` set, with ``rde``
+set or clear.
 
 .. list-table::
    :header-rows: 1
@@ -589,18 +603,34 @@ above assume. The CMA radius is ``E|a|^4 / E|a|^2`` in the units of ``m``.
    * - Format
      - ``sym_level``
      - ``cma_radius``
+     - ``mu_cma``
+     - ``mu_dd``
    * - DP-BPSK
      - 128
      - 64
+     - 4
+     - 3
    * - DP-QPSK
      - 128
      - 128
+     - 4
+     - 3
    * - DP-8-QAM
      - 128
      - 555
+     - 7
+     - 5
    * - DP-16-QAM
      - 128
      - 845
+     - 8
+     - 6
+
+The relative tap step grows with the input power, so both steps are lowered
+by one for each 3 dB of input power below that level (for example
+``mu_cma`` = 7 and ``mu_dd`` = 4 for DP-16-QAM at ``L`` = 20 ADC units).
+Following a polarization state that turns at 100 kHz on a share of 4 slots
+needs a shorter update period, described under tap updates.
 
 LLR codes
 ~~~~~~~~~
