@@ -284,12 +284,14 @@ group and 16 blocks at six to eight groups, and the reset value
 
 An update sums ``4U`` gradient terms, so the step per symbol follows
 ``mu + upd_log2``. The recommended steps under the formats are for
-``upd_log2`` = 4. The tap loop lags by about ``D + U/2`` blocks, so on a
-small share the period, not the delay, limits how fast the taps can follow
-the channel. To follow 100 kHz polarization rotation on 4 slots we use the
-smallest legal period (``upd_log2`` = 2 at one group) and keep the step per
-symbol and the CMA time: ``mu_cma``, ``mu_dd`` and ``upd_log2`` are lowered
-together and ``cma_periods`` is raised by the same factor as ``U`` falls.
+``upd_log2`` = 4. The tap loop lags by about ``D + U/2`` blocks, so on one
+group (``D`` = 12) the period of 16 blocks is what keeps the taps from
+following 100 kHz polarization rotation. There we use ``upd_log2`` = 2 and
+keep the step per symbol and the CMA time: ``mu_cma`` and ``mu_dd`` are
+lowered by two and ``cma_periods`` is multiplied by four. The shortest
+period, 2 blocks, did not let the DP-16-QAM CMA acquire in our channel runs.
+On eight groups DP-16-QAM at ``L`` = 20 ADC units keeps ``mu_cma`` = 8,
+because 7 makes the CMA loop oscillate with the 96-block delay.
 
 The adapted symbols of a block are ``k_s = s*P/S``, ``s`` = 0 to ``S-1``. For
 each, and each output ``o``, an error ``e_o`` (12-bit complex) is formed and
@@ -629,8 +631,8 @@ set or clear.
      - 6
 
 The relative tap step grows with the input power, so both steps are lowered
-by one for each 3 dB of input power below that level (for example
-``mu_cma`` = 7 and ``mu_dd`` = 4 for DP-16-QAM at ``L`` = 20 ADC units).
+by about one for each 3 dB of input power below that level. At ``L`` = 20
+ADC units (4 dB lower) DP-16-QAM takes ``mu_cma`` = 7 and ``mu_dd`` = 4.
 Following a polarization state that turns at 100 kHz on a share of 4 slots
 needs a shorter update period, described under tap updates.
 

@@ -86,9 +86,10 @@ are bound into every top-level run.
    * - ``formats_shares``, ``formats_shares_min``, ``formats_shares_max``
      - every format on 4, 16 and 32 slots, with pilots off, at period 40 and
        at period 256, with 4-bit and 5-bit codes (72 settings packed into
-       passes that fill the calendar, 39 on the default build), lock held
-       where pilots are on, no lock where they are off, and no bit error on
-       context 0 of each pass
+       passes that fill the calendar, 39 on the default build), at the
+       recommended settings with ``cma_periods`` = 2 and ``rde`` on every
+       other setting, lock held where pilots are on, no lock where they are
+       off, and no bit error after lock on any context with pilots
    * - ``slips_formats``
      - two quarter-turn steps per format, the second on a pilot, none left
        uncorrected two pilot periods after the step, and ``CNT_SLIP`` equal to
@@ -220,5 +221,72 @@ These runs are not part of ``make test`` and are run by name.
 - ``make accuracy_qpsk``: DP-QPSK over about 10^6 bits through the engine.
 - ``make channel-ranges``: DP-QPSK and DP-16-QAM at 10 and 50 ps DGD with
   10 and 100 kHz SOP rotation on 4 and 32 slots, in the bit-exact and
-  floating-point models. The engine runs the same vectors only through
-  ``vector_run`` by hand.
+  floating-point models, with the receiver settings of each format and
+  share listed in ``dv/py/pf_ranges.py``.
+- ``make channel-ranges-engine``: the higher-SNR run of each of those 16
+  channels through ``vector_run`` on the default build, bit-exact against the
+  model, with the lock and bit errors of each in
+  ``build/channel-ranges-engine.txt``.
+
+Adaptation misses and their causes
+----------------------------------
+
+We ran each miss on the same vectors in the floating-point model before
+changing anything. A script that rebuilds the testbench's random source
+gives the same error counts in the bit-exact model as the engine, so every
+case below was worked in the two models and then confirmed in the engine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Miss
+     - Cause
+     - Change
+   * - DP-16-QAM in ``formats_shares_min`` and ``formats_shares_max`` (589
+       and 2,097 bit errors, with slips), and its loss of lock in
+       ``update_delay_corner``
+     - Every failing context was in radius-directed mode, and both models
+       failed the same way. The radius error is formed like the CMA error,
+       and for the same radial deviation it is 4 to 36 times the
+       decision-directed error on the three rings. With ``mu_dd`` = 6 the
+       step was 4 to 36 times that of decision-directed mode and four times
+       the CMA step. The CMA hand-over after two periods,
+       the tap and accumulator widths and the 16-QAM phase search were not
+       the cause: the decision-directed contexts on the same settings had
+       no error, and the bit-exact model matched the floating-point one.
+     - Radius-directed mode takes ``mu_cma``. All DP-16-QAM contexts of the
+       three builds are then free of errors, and both modes hold lock in
+       every format in ``update_delay_corner``.
+   * - DP-8-QAM (the 2 errors of the default build, on the context of the
+       period-40 pass, and up to 39 errors per context on the min build)
+     - The frequency estimate. With no frequency offset in the channel the
+       second-power statistic of rectangular 8-QAM has a self-noise about
+       three times its mean, and at ``foe_alpha`` = 8 the estimate wanders by
+       up to 25 mrad per symbol on the min build. The phase search then
+       sweeps its residual through the outer points' margin, which is only
+       18 degrees wide, in steps of 22.5 degrees (8 test phases over a half
+       turn) on the min build and 11.25 degrees on the default build. With
+       the estimate off neither model shows an error in 371,460 bits.
+     - ``foe_alpha`` = 10 is recommended for every format. This removes the
+       default build's errors at ``D = 8*groups`` but not at ``12*groups``,
+       and not the min build's: even at ``foe_alpha`` = 14 the estimate
+       keeps a bias of about 5 mrad per symbol after 8,192 blocks. Not
+       fixed, because the statistic and the number of test phases are not
+       part of the adaptation.
+   * - ``channel-ranges``: DP-16-QAM at 4 slots and 100 kHz SOP rotation
+       in both models
+     - The update period. At one group the tap loop lags by ``D + U/2``
+       blocks, and ``U`` = 16 is the larger part.
+     - ``upd_log2`` = 2 at one group, with both steps two lower and
+       ``cma_periods`` four times higher (tap updates in the interface
+       specification). DP-QPSK takes the same rule.
+   * - ``channel-ranges``: DP-16-QAM at 32 slots, 50 ps DGD and 100 kHz SOP
+       rotation
+     - With ``D`` = 64 the bit-exact model lost lock where the
+       floating-point one held. With ``D`` = 96 neither model acquires:
+       ``mu_cma`` = 7 makes the floating-point CMA loop oscillate, and 8 or
+       9, with update periods of 16, 32 or 64 blocks and CMA times of 16 to
+       128 periods, leaves the DP-16-QAM CMA unconverged against the turning
+       50 ps DGD.
+     - Not fixed. The other 15 channels pass with the settings of
+       ``dv/py/pf_ranges.py``.

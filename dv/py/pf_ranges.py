@@ -18,15 +18,16 @@ FORMATS = {
     "16qam": ("--format 16qam --level-adc 20", 20, 24),
 }
 # Receiver settings per format and share. On one group the update period is
-# the shortest legal one, with the steps lowered and the CMA periods raised
-# by the same factor, so that the taps follow 100 kHz SOP rotation. The
-# frequency estimate stays off for DP-16-QAM, because its average is biased
-# by the floor of the shift at the recommended level. The engine runs of
-# dv/tests.mk use the same settings.
+# 4 blocks, with both steps two lower and four times the CMA periods, so that
+# the taps follow 100 kHz SOP rotation. On eight groups DP-16-QAM takes a CMA
+# step one lower than on one group, because the 96-block delay makes 7
+# unstable. The frequency estimate stays off for DP-16-QAM, because its
+# average is biased by the floor of the shift at the recommended level. The
+# engine runs of dv/tests.mk use the same settings.
 RECEIVER = {
     ("qpsk", 1): "--upd-log2 2 --mu-cma 2 --mu-dd 1 --cma-periods 256",
     ("qpsk", 8): "--upd-log2 4 --mu-cma 4 --mu-dd 3 --cma-periods 64",
-    ("16qam", 1): "--upd-log2 2 --mu-cma 5 --mu-dd 1 --cma-periods 256 --no-foe",
+    ("16qam", 1): "--upd-log2 2 --mu-cma 5 --mu-dd 2 --cma-periods 256 --no-foe",
     ("16qam", 8): "--upd-log2 4 --mu-cma 8 --mu-dd 4 --cma-periods 64 --no-foe",
 }
 
