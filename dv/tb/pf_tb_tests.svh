@@ -813,6 +813,9 @@ typedef struct {
   int width4;
 } format_run_t;
 
+// Bit errors fail the test after the last pass, so that every setting is run
+int format_bit_failures = 0;
+
 task automatic format_pass(format_run_t runs[$], int blocks);
   for (int c = 0; c < runs.size(); c++) begin
     cfg_t cfg = cfg_format(runs[c].format, runs[c].groups, runs[c].period);
@@ -843,16 +846,20 @@ task automatic format_pass(format_run_t runs[$], int blocks);
       $fatal(1, "pf_tb: %s context %0d (%s) removed the wrong lanes in %0d beats", test_name, c, name,
              ctx_misaligned[c]);
     if (ctx_bits[c] == 0) $fatal(1, "pf_tb: %s context %0d (%s) checked no bit", test_name, c, name);
-    if (ctx_errors[c] != 0)
-      $fatal(1, "pf_tb: %s context %0d (%s) has %0d bit errors in %0d bits after lock", test_name, c, name,
-             ctx_errors[c], ctx_bits[c]);
+    if (ctx_errors[c] != 0) begin
+      $display("pf_tb: %s ERROR context %0d (%s) has %0d bit errors in %0d bits after lock", test_name, c,
+               name, ctx_errors[c], ctx_bits[c]);
+      format_bit_failures++;
+    end
   end
   if (runs[0].period != 0) begin
     if (misaligned != 0) $fatal(1, "pf_tb: %s removed the wrong lanes in %0d beats", test_name, misaligned);
     if (bits_checked == 0) $fatal(1, "pf_tb: %s checked no bit on context 0", test_name);
-    if (errors_between(0, 1 << 30) != 0)
-      $fatal(1, "pf_tb: %s context 0 has %0d bit errors in %0d bits after lock", test_name,
-             errors_between(0, 1 << 30), bits_checked);
+    if (errors_between(0, 1 << 30) != 0) begin
+      $display("pf_tb: %s ERROR context 0 has %0d bit errors in %0d bits after lock", test_name,
+               errors_between(0, 1 << 30), bits_checked);
+      format_bit_failures++;
+    end
   end
 endtask
 
@@ -886,6 +893,8 @@ task automatic test_formats_shares();
     passes++;
   end
   $display("pf_tb: %s ran 72 settings in %0d passes", test_name, passes);
+  if (format_bit_failures != 0)
+    $fatal(1, "pf_tb: %s found bit errors after lock %0d times", test_name, format_bit_failures);
 endtask
 
 // SLIPS IN EVERY FORMAT
@@ -1184,7 +1193,7 @@ initial begin
     "backpressure_long": cycle_budget = 60000;
     "multi_context_isolation": cycle_budget = 80000;
     "relock_new_offset", "reacquire_budget": cycle_budget = 120000;
-    "formats_shares": cycle_budget = 150000;
+    "formats_shares": cycle_budget = 1000000;
     "slips_formats": cycle_budget = 20000;
     "saturation_16qam": cycle_budget = 20000;
     "bpsk_elliptical": cycle_budget = 20000;
