@@ -290,8 +290,9 @@ following 100 kHz polarization rotation. There we use ``upd_log2`` = 2 and
 keep the step per symbol and the CMA time: ``mu_cma`` and ``mu_dd`` are
 lowered by two and ``cma_periods`` is multiplied by four. The shortest
 period, 2 blocks, did not let the DP-16-QAM CMA acquire in our channel runs.
-On eight groups DP-16-QAM at ``L`` = 20 ADC units keeps ``mu_cma`` = 8,
-because 7 makes the CMA loop oscillate with the 96-block delay.
+On eight groups DP-16-QAM at ``L`` = 20 ADC units takes ``mu_cma`` = 8
+instead of 7, because 7 makes the CMA loop oscillate with the 96-block
+delay.
 
 The adapted symbols of a block are ``k_s = s*P/S``, ``s`` = 0 to ``S-1``. For
 each, and each output ``o``, an error ``e_o`` (12-bit complex) is formed and
