@@ -118,9 +118,9 @@ PF_TB_FORMAT_TESTS := formats_shares formats_shares_min formats_shares_max slips
 TESTS += $(PF_TB_FORMAT_TESTS) vector_run_example
 
 # Known failures, each listed with its reason in the README: DP-8-QAM keeps bit
-# errors after lock in the format tests of the default and min builds, and
-# DP-16-QAM has bit errors before the first slip. Every one of them is bit-exact
-# against the model.
+# errors after lock in the format tests of the default and min builds, DP-16-QAM
+# has bit errors before the first slip, and DP-BPSK keeps bit errors after its
+# relock in format_reconfig. Every one of them is bit-exact against the model.
 KNOWN_FAIL += formats_shares formats_shares_min slips_formats format_reconfig
 
 # MODEL SELF-CHECK
