@@ -284,6 +284,18 @@ legal only if ``U * PENDING >= D``, so the shortest period is 2 blocks at one
 group and 16 blocks at six to eight groups, and the reset value
 ``upd_log2`` = 4 is legal at every share.
 
+An update sums ``4U`` gradient terms, so the step per symbol follows
+``mu + upd_log2``. The recommended steps under the formats are for
+``upd_log2`` = 4. The tap loop lags by about ``D + U/2`` blocks, so on one
+group (``D`` = 12) the period of 16 blocks is what keeps the taps from
+following 100 kHz polarization rotation. There we use ``upd_log2`` = 2 and
+keep the step per symbol and the CMA time: ``mu_cma`` and ``mu_dd`` are
+lowered by two and ``cma_periods`` is multiplied by four. The shortest
+period, 2 blocks, did not let the DP-16-QAM CMA acquire in our channel runs.
+On eight groups DP-16-QAM at ``L`` = 20 ADC units takes ``mu_cma`` = 8
+instead of 7, because 7 makes the CMA loop oscillate with the 96-block
+delay.
+
 The adapted symbols of a block are ``k_s = s*P/S``, ``s`` = 0 to ``S-1``. For
 each, and each output ``o``, an error ``e_o`` (12-bit complex) is formed and
 the gradient accumulates::
@@ -301,8 +313,11 @@ where ``mu`` follows the mode of the block ending the period.
 A block is in CMA mode when fewer than ``cma_periods`` update periods have
 ended since the restart block (the count saturates at 4095). Otherwise it is
 in radius-directed mode when ``rde`` is set and in decision-directed mode
-when it is clear. ``mu`` is ``mu_cma`` in CMA mode and ``mu_dd`` in the other
-two.
+when it is clear. ``mu`` is ``mu_dd`` in decision-directed mode and ``mu_cma``
+in the other two. The radius-directed error is formed like the CMA error and
+has its scale. For the same radial deviation it is 4 to 36 times the
+decision-directed error on the three 16-QAM rings at the recommended level,
+so a step chosen for decisions would make it unstable.
 
 CMA error, for output X only: ``m = (y.re^2 + y.im^2) >>> 8``,
 ``e = sat(rnd(y*(cma_radius - m), 6), 12)`` component by component. In CMA mode
@@ -596,6 +611,11 @@ slip steps are half turns, as for DP-BPSK.
 
 Recommended settings give the FFE output the scale that the fixed shifts
 above assume. The CMA radius is ``E|a|^4 / E|a|^2`` in the units of ``m``.
+The steps are for an input whose constellation level ``L`` is 32 ADC units
+(RMS per real component of 22.6, 32, 55.4 and 71.6 for the four formats) and
+for ``upd_log2`` = 4, which is legal at every share. Every format also takes
+``cma_periods`` = 8, ``foe_alpha`` = 10 and ``foe_en`` set, with ``rde``
+set or clear.
 
 .. list-table::
    :header-rows: 1
@@ -603,18 +623,34 @@ above assume. The CMA radius is ``E|a|^4 / E|a|^2`` in the units of ``m``.
    * - Format
      - ``sym_level``
      - ``cma_radius``
+     - ``mu_cma``
+     - ``mu_dd``
    * - DP-BPSK
      - 128
      - 64
+     - 4
+     - 3
    * - DP-QPSK
      - 128
      - 128
+     - 4
+     - 3
    * - DP-8-QAM
      - 128
      - 555
+     - 7
+     - 5
    * - DP-16-QAM
      - 128
      - 845
+     - 8
+     - 6
+
+The relative tap step grows with the input power, so both steps are lowered
+by about one for each 3 dB of input power below that level. At ``L`` = 20
+ADC units (4 dB lower) DP-16-QAM takes ``mu_cma`` = 7 and ``mu_dd`` = 4.
+Following a polarization state that turns at 100 kHz on a share of 4 slots
+needs a shorter update period, described under tap updates.
 
 LLR codes
 ~~~~~~~~~

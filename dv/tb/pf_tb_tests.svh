@@ -389,6 +389,21 @@ task automatic truth_start();
   misaligned = 0;
 endtask
 
+// Every context's random source records its symbols, and count_bits checks each context's own
+// bits from its first locked beat on.
+task automatic truth_all_start();
+  for (int c = 0; c < CONTEXTS; c++) begin
+    src_x[c].delete();
+    src_y[c].delete();
+    src_pilot[c].delete();
+    src_seq0[c] = in_seq[c];
+    ctx_bits[c] = 0;
+    ctx_errors[c] = 0;
+    ctx_misaligned[c] = 0;
+  end
+  truth_all = 1'b1;
+endtask
+
 task automatic wait_lock(int ctx, bit locked, int limit);
   int waited = 0;
   while (sb_lock[ctx] != locked) begin
@@ -810,6 +825,9 @@ typedef struct {
   int width4;
 } format_run_t;
 
+// Bit errors fail the test after the last pass, so that every setting is run
+int format_bit_failures = 0;
+
 task automatic format_pass(format_run_t runs[$], int blocks);
   for (int c = 0; c < runs.size(); c++) begin
     cfg_t cfg = cfg_format(runs[c].format, runs[c].groups, runs[c].period);
@@ -819,6 +837,7 @@ task automatic format_pass(format_run_t runs[$], int blocks);
     commit(c, cfg);
   end
   truth_start();
+  truth_all_start();
   for (int c = 0; c < runs.size(); c++) channel_start(c, 4 * runs[c].groups, blocks, SOURCE_RANDOM, c + 1);
   drain_and_account();
 
@@ -833,15 +852,26 @@ task automatic format_pass(format_run_t runs[$], int blocks);
     end
     if (sb_lock_symbols[c] < 0) $fatal(1, "pf_tb: %s context %0d (%s) never locked", test_name, c, name);
     if (sb_lock_lost[c] != 0) $fatal(1, "pf_tb: %s context %0d (%s) lost lock", test_name, c, name);
-    $display("pf_tb: %s context %0d %s, lock after %0d symbols, %0d beats", test_name, c, name,
-             sb_lock_symbols[c], sb_per_ctx[c]);
+    $display("pf_tb: %s context %0d %s, lock after %0d symbols, %0d beats, %0d bit errors in %0d bits",
+             test_name, c, name, sb_lock_symbols[c], sb_per_ctx[c], ctx_errors[c], ctx_bits[c]);
+    if (ctx_misaligned[c] != 0)
+      $fatal(1, "pf_tb: %s context %0d (%s) removed the wrong lanes in %0d beats", test_name, c, name,
+             ctx_misaligned[c]);
+    if (ctx_bits[c] == 0) $fatal(1, "pf_tb: %s context %0d (%s) checked no bit", test_name, c, name);
+    if (ctx_errors[c] != 0) begin
+      $display("pf_tb: %s ERROR context %0d (%s) has %0d bit errors in %0d bits after lock", test_name, c,
+               name, ctx_errors[c], ctx_bits[c]);
+      format_bit_failures++;
+    end
   end
   if (runs[0].period != 0) begin
     if (misaligned != 0) $fatal(1, "pf_tb: %s removed the wrong lanes in %0d beats", test_name, misaligned);
     if (bits_checked == 0) $fatal(1, "pf_tb: %s checked no bit on context 0", test_name);
-    if (errors_between(0, 1 << 30) != 0)
-      $fatal(1, "pf_tb: %s context 0 has %0d bit errors in %0d bits after lock", test_name,
-             errors_between(0, 1 << 30), bits_checked);
+    if (errors_between(0, 1 << 30) != 0) begin
+      $display("pf_tb: %s ERROR context 0 has %0d bit errors in %0d bits after lock", test_name,
+               errors_between(0, 1 << 30), bits_checked);
+      format_bit_failures++;
+    end
   end
 endtask
 
@@ -875,6 +905,8 @@ task automatic test_formats_shares();
     passes++;
   end
   $display("pf_tb: %s ran 72 settings in %0d passes", test_name, passes);
+  if (format_bit_failures != 0)
+    $fatal(1, "pf_tb: %s found bit errors after lock %0d times", test_name, format_bit_failures);
 endtask
 
 // SLIPS IN EVERY FORMAT
@@ -1142,6 +1174,7 @@ task automatic test_vector_run();
   if ($value$plusargs("mu_dd=%d", value)) cfg.mu_dd = value;
   if ($value$plusargs("cma_periods=%d", value)) cfg.cma_periods = value;
   if ($value$plusargs("foe_alpha=%d", value)) cfg.foe_alpha = value;
+  if ($value$plusargs("foe_en=%d", value)) cfg.foe_en = value;
   $display("pf_tb: %s %s, %0d slots, period %0d, CFG 0x%08h 0x%08h 0x%08h 0x%08h", run_name,
            format_name(format), 4 * groups, period, cfg_word(cfg, 0), cfg_word(cfg, 1), cfg_word(cfg, 2),
            cfg_word(cfg, 3));
@@ -1572,7 +1605,7 @@ initial begin
     "backpressure_long": cycle_budget = 60000;
     "multi_context_isolation": cycle_budget = 80000;
     "relock_new_offset", "reacquire_budget": cycle_budget = 120000;
-    "formats_shares": cycle_budget = 150000;
+    "formats_shares": cycle_budget = 1000000;
     "slips_formats": cycle_budget = 20000;
     "saturation_16qam": cycle_budget = 20000;
     "bpsk_elliptical": cycle_budget = 20000;
