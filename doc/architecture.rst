@@ -417,10 +417,20 @@ keep the hit run in stage 1 and only a count of the HUNT lanes still to go
 ``LOCK_HITS*N`` less the HUNT lanes already processed in that block, and
 every later HUNT block takes ``P`` off, stopping at zero.
 
-Table entries are not reset. A run only counts once ``LOCK_HITS`` frames of
-the current generation have hit, so entries of an older generation are never
-used. The table spans ``PERIOD_MAX`` symbols, so the entry one period back is
-always present.
+The pilot position is the locking lane's position, or the one before it when
+that lane's run was one hit short of full. Stage 1 registers this flag for
+every lane, from the run of the lane before it. For lane 0 the flag and the
+position come from the previous block's last lane, which the frame state of
+the context keeps. A data position just before the pilot whose random hits run
+that long sends VERIFY to a wrong pair, which costs one more hunt. Seven
+hits in a row have probability ``16^-7`` in the quarter-turn formats and
+``4^-7`` in the half-turn ones, so this is rare.
+
+A run only counts once ``LOCK_HITS`` frames of the current generation have
+hit, so entries of an older generation are never used. The table is still
+reset, because a run counted up from an unknown entry would stay unknown in a
+four-state simulation. The table spans ``PERIOD_MAX`` symbols, so the entry
+one period back is always present.
 
 The sector is the quadrant for DP-QPSK and DP-16-QAM and the sign of the
 in-phase part (0 or 2) for DP-BPSK and DP-8-QAM, taken from the block's

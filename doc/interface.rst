@@ -459,9 +459,15 @@ was entered. If ``h < N`` the position is new: its quadrant pair is stored
 and its score set to 0. Otherwise a hit is ``sec(s_X)`` and ``sec(s_Y)``
 both equal to the stored pair. A hit adds one to the score (saturating at 15)
 and a miss sets it to 0. The quadrant pair is then stored. When the score
-reaches 8 the position becomes the pilot position ``qp`` and the state becomes
-VERIFY from the next lane on. Old scores are never used, because every
-position is new again when HUNT is entered.
+reaches 8 the state becomes VERIFY from the next lane on, and the pilot
+position ``qp`` is that position, or the position before it
+(``pos-1`` mod ``N``) if that one holds a score of at least 7. Old scores are
+never used, because every position is new again when HUNT is entered.
+
+The second rule finds the pair in either order. Each position first scores
+in the frame after the one in which HUNT began, so when HUNT begins on the
+second pilot, that pilot reaches 8 one lane after the first pilot reached 7.
+After a restart this is the pair at positions ``N-1`` and 0.
 
 VERIFY. At position ``qp`` the quadrants ``a0_X``, ``a0_Y`` are recorded. At
 position ``qp+1`` (mod ``N``), if ``a0`` was recorded in this state, with

@@ -31,7 +31,8 @@ module pf_pilot
   localparam int unsigned BAD_W = $clog2(LOSS_FRAMES);
 
   `PF_STATIC_ASSERT(PeriodAboveBlock, PERIOD_MIN > P, "a block must hold at most one pilot pair")
-  `PF_STATIC_ASSERT(HitsPowerOfTwo, LOCK_HITS == 2 ** $clog2(LOCK_HITS), "the hunt length is a shift")
+  `PF_STATIC_ASSERT(HitsPowerOfTwo, LOCK_HITS == 2 ** $clog2(LOCK_HITS),
+                    "the hunt length is a shift")
 
   typedef logic [1:0] quad_t;
   typedef logic [PERIOD_W-1:0] position_t;
@@ -46,6 +47,8 @@ module pf_pilot
     position_t count;  // frame position of lane 0
     logic [ROW_W-1:0] write_row;  // table row of lane 0
     logic [ROW_W-1:0] read_row;  // table row one period before lane 0
+    position_t last_position;  // frame position of the previous block's last lane
+    logic last_near;  // that lane's run one hit short of full
   } frame_state_t;
 
   typedef struct packed {
@@ -124,17 +127,21 @@ module pf_pilot
   hunt_entry_t [P-1:0] written;
   quad_t [P-1:0][POLS-1:0] quad_in;
   logic [P-1:0] run_full;
+  logic [P-1:0] run_near;
+  logic [P-1:0] before_near;
   position_t [P:0] position_in;
 
   always_comb begin
-    period_in = desc_i.cfg.pilot_period;
-    pilots_in = (period_in != '0);
-    start_read = TIME_W'(HISTORY) - TIME_W'(period_in);
+    period_in   = desc_i.cfg.pilot_period;
+    pilots_in   = (period_in != '0);
+    start_read  = TIME_W'(HISTORY) - TIME_W'(period_in);
     read_offset = start_read[LANE_W-1:0];
     if (desc_i.restart) begin
       frame.count = '0;
       frame.write_row = '0;
       frame.read_row = start_read[TIME_W-1:LANE_W];
+      frame.last_position = '0;
+      frame.last_near = 1'b0;
     end else begin
       frame = frame_q[desc_i.ctx];
     end
@@ -149,7 +156,7 @@ module pf_pilot
 
     // Hit runs, from the entries one period ago
     window = {table_q[desc_i.ctx][frame.read_row+1'b1], table_q[desc_i.ctx][frame.read_row]};
-    seen = window[read_offset+:P];
+    seen   = window[read_offset+:P];
     for (int lane = 0; lane < P; lane++) begin
       logic hit;
       for (int pol = 0; pol < POLS; pol++) begin
@@ -166,11 +173,15 @@ module pf_pilot
         written[lane].run = seen[lane].run + 1'b1;
       end
       run_full[lane] = (written[lane].run == SCORE_W'(LOCK_HITS));
+      run_near[lane] = (written[lane].run >= SCORE_W'(LOCK_HITS - 1));
     end
+    before_near = {run_near[P-2:0], frame.last_near};
 
     frame_next.count = position_in[P];
     frame_next.write_row = frame.write_row + 1'b1;
     frame_next.read_row = frame.read_row + 1'b1;
+    frame_next.last_position = position_in[P-1];
+    frame_next.last_near = run_near[P-1];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -200,13 +211,17 @@ module pf_pilot
   sym_block_t sym_1_q;
   quad_t [P-1:0][POLS-1:0] quad_1_q;
   logic [P-1:0] run_full_1_q;
+  logic [P-1:0] before_near_1_q;
   position_t [P:0] position_1_q;
+  position_t position_before_1_q;
 
   always_ff @(posedge clk_i) begin
     sym_1_q <= s_i;
     quad_1_q <= quad_in;
     run_full_1_q <= run_full;
+    before_near_1_q <= before_near;
     position_1_q <= position_in;
+    position_before_1_q <= frame.last_position;
   end
 
   // STAGE 2: LOCK LOOP
@@ -219,6 +234,7 @@ module pf_pilot
   logic [P-1:0] at_first;
   logic [P-1:0] at_second;
   logic [P-1:0] reached;
+  position_t [P-1:0] lane_before;
   logic [P-1:0] after_change;
   logic change;
   logic found;
@@ -254,6 +270,8 @@ module pf_pilot
       reached[lane] = pilots_on && (current.state == LOCK_HUNT) && run_full_1_q[lane]
           && (current.hunt_left <= HUNT_W'(lane));
     end
+
+    lane_before = {position_1_q[P-2:0], position_before_1_q};
 
     // First lane whose score reaches the lock threshold
     found = 1'b0;
@@ -304,6 +322,12 @@ module pf_pilot
           next.pilot_pos = position_1_q[found_lane];
           next.pilot_next = position_1_q[found_lane+1];
           next.first_valid = 1'b0;
+          // A hunt that began on the second pilot fills its run one lane
+          // after the first pilot's run came one hit short.
+          if (before_near_1_q[found_lane]) begin
+            next.pilot_pos  = lane_before[found_lane];
+            next.pilot_next = position_1_q[found_lane];
+          end
         end
       end
 
@@ -491,6 +515,6 @@ module pf_pilot
   `PF_ASSERT(OnePilotPair, desc_at[1].valid |-> ($countones(at_first) <= 1 && $countones(at_second)
                            <= 1))
   `PF_ASSERT(HuntOnlyWithPilots, (desc_at[1].valid && !pilots_on) |-> (next.state == LOCK_HUNT))
-    `PF_ASSERT_KNOWN(StateKnown, state_q)
+  `PF_ASSERT_KNOWN(StateKnown, state_q)
 
 endmodule

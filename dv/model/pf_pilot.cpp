@@ -71,7 +71,9 @@ void Pilot::lane(int format, int period, int pos, const Cplx s[2], Cplx w[2], bo
     pair_[pos] = pair;
     ++hunt_count_;
     if (score_[pos] == 8) {
-      qp_ = pos;
+      // The second pilot reaches the score first when the hunt began on it
+      const int before = (pos + period - 1) % period;
+      qp_ = (score_[before] >= 7) ? before : pos;
       state_ = VERIFY;
       a0_valid_ = false;
     }

@@ -164,7 +164,9 @@ class PilotLock:
         self.pair[pos] = q
         self.hunt_count += 1
         if self.score[pos] == 8:
-            self.pilot = pos
+            # The second pilot reaches the score first when the hunt began on it
+            before = (pos - 1) % self.period
+            self.pilot = before if self.score[before] >= 7 else pos
             self.state = VERIFY
             self.recorded = False
 

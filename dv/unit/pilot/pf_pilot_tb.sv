@@ -73,6 +73,7 @@ module pf_pilot_tb;
   int ref_acquired[CONTEXTS];
   int ref_lost[CONTEXTS];
   int ref_slips[CONTEXTS];
+  int ref_second_first[CONTEXTS];  // hunts that found the second pilot first
 
   function automatic int sec(input cplx_t z, input pf_format_e format);
     if (half_turn(format)) return (z.re < 0) ? 2 : 0;
@@ -140,6 +141,10 @@ module pf_pilot_tb;
       ref_hunted[c]++;
       if (ref_score[c][pos] == 8) begin
         ref_qp[c] = pos;
+        if (ref_score[c][(pos+period-1)%period] >= 7) begin
+          ref_qp[c] = (pos + period - 1) % period;
+          ref_second_first[c]++;
+        end
         ref_state[c] = Verify;
         ref_a0_valid[c] = 1'b0;
       end
@@ -458,6 +463,13 @@ module pf_pilot_tb;
     end
     if (swaps_found == 0) $fatal(1, "no swap found");
     if (straddles == 0) $fatal(1, "no pilot pair straddled two blocks");
+    begin
+      int second_first;
+      second_first = 0;
+      for (int c = 0; c < CONTEXTS; c++) second_first += ref_second_first[c];
+      $display("pilot: %0d hunts found the second pilot first", second_first);
+      if (second_first == 0) $fatal(1, "no hunt found the second pilot first");
+    end
     begin
       int lost;
       lost = 0;
