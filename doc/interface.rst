@@ -506,7 +506,16 @@ position ``qp`` or ``qp+1`` is a pilot and is removed from the output.
 
 A slip is corrected at the second good frame after it, so every 90-degree
 step is corrected within two pilot periods, including one landing on a
-pilot. With pilots off there is no lock, no removal and no slip correction,
+pilot.
+
+In the half-turn formats a 90-degree step is not a symmetry of the
+constellation. It puts the best test phase at the edge of the half-turn
+search range, and the unwrap follows it by a quarter turn one way or the
+other, depending on the sub-blocks around the step. If the unwrap turns with
+the step, nothing is left to correct and no slip is counted. If it turns
+against it, the stream is left a half turn off, which is a slip of the
+format and is corrected as above. Either way the output is right again
+within two pilot periods. With pilots off there is no lock, no removal and no slip correction,
 and the slip target does not apply.
 
 Formats and soft decisions
