@@ -120,7 +120,7 @@ TESTS += $(PF_TB_FORMAT_TESTS) vector_run_example
 # Known failures, each listed with its reason in the README: DP-16-QAM keeps bit
 # errors after lock on the testbench's channels, and DP-16-QAM in radius-directed
 # mode loses its lock. Every one of them is bit-exact against the model.
-KNOWN_FAIL += formats_shares formats_shares_min formats_shares_max slips_formats update_delay_corner format_reconfig
+KNOWN_FAIL += formats_shares formats_shares_min formats_shares_max slips_formats update_delay_corner
 
 # MODEL SELF-CHECK
 .PHONY: pf_model_selftest

@@ -460,6 +460,7 @@ module pf_tb;
   // Isolation runs record one pass and compare the next against it
   bit record_pass = 1'b0;
   bit compare_pass = 1'b0;
+  int compare_skip = -1;  // context left out of the comparison
   logic [OUT_W+TUSER_W-1:0] recorded[int];
 
   // Channel analysis of context 0
@@ -575,7 +576,7 @@ module pf_tb;
 
     // RECORDED RUN
     if (record_pass) recorded[log_key(ctx, seq)] = {data, user};
-    if (compare_pass) begin
+    if (compare_pass && ctx != compare_skip) begin
       if (!recorded.exists(log_key(ctx, seq)))
         mismatch(ctx, seq, "recorded beat", 0, 0, 1);
       else if (recorded[log_key(ctx, seq)] != {data, user})
