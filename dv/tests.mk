@@ -122,6 +122,13 @@ TESTS += $(PF_TB_FORMAT_TESTS) vector_run_example
 # mode loses its lock. Every one of them is bit-exact against the model.
 KNOWN_FAIL += formats_shares formats_shares_min formats_shares_max slips_formats update_delay_corner
 
+# PILOT PAIR WRAP AND FREQUENCY AVERAGE COMMIT
+# pilot_pair_wrap restarts with the pilot pair at frame positions N-1 and 0. foe_alpha_commit
+# lowers foe_alpha on a settled context (review case V1) beside seven others.
+$(eval $(call pf_tb_test,pilot_pair_wrap,pilot_pair_wrap,rtl/pf_build_min.f))
+$(eval $(call pf_tb_test,foe_alpha_commit,foe_alpha_commit,rtl/pf_build_default.f))
+TESTS += pilot_pair_wrap foe_alpha_commit
+
 # MODEL SELF-CHECK
 .PHONY: pf_model_selftest
 pf_model_selftest: $(wildcard dv/model/*.cpp dv/model/*.h)

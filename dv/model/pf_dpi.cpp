@@ -1,3 +1,5 @@
+#include <algorithm>
+#include <cstdlib>
 #include <memory>
 
 #include "pf_context.h"
@@ -46,7 +48,7 @@ extern "C" int pf_model_block(int ctx, int restart, int seq, int cfg0, int cfg1,
 }
 
 // Internal state for reports: 0 locked, 1 swapped, 2 periods ended, 3 slips, 4 pilot position,
-// 5 last block past CMA (LIVE bit 3)
+// 5 last block past CMA (LIVE bit 3), 6 largest component of the frequency average >> 8
 extern "C" int pf_model_probe(int ctx, int item) {
   const pf::Context& c = context(ctx);
   switch (item) {
@@ -56,6 +58,10 @@ extern "C" int pf_model_probe(int ctx, int item) {
     case 3: return c.pilot().slip_events();
     case 4: return c.pilot().pilot_position();
     case 5: return c.adapt().last_past_cma();
+    case 6: {
+      const pf::Cplx& a = c.foe().average();
+      return static_cast<int>(std::max(std::llabs(a.re), std::llabs(a.im)) >> 8);
+    }
     default: return 0;
   }
 }

@@ -211,6 +211,7 @@ module pf_tb;
   int ch_format[CONTEXTS];
   longint ch_pilot_offset[CONTEXTS];  // symbol of the first pilot
   bit ch_pairs[CONTEXTS];  // beats go out in back-to-back pairs
+  bit ch_turn_y[CONTEXTS];  // polarization Y arrives turned by a half turn
   int ch_due[CONTEXTS];  // beats earned and not yet sent
   int ch_pair_next = -1;
   bit ch_truth = 1'b0;  // record what context 0 sends for the channel analysis
@@ -233,6 +234,7 @@ module pf_tb;
     ch_format[ctx] = active_cfg[ctx].format;
     ch_pilot_offset[ctx] = 0;
     ch_pairs[ctx] = 1'b0;
+    ch_turn_y[ctx] = 1'b0;
     ch_due[ctx] = 0;
     ch_symbol[ctx] = 0;
     ch_rng[ctx] = 32'h9E37_79B9 ^ (seed * 32'h0101_0101 + ctx);
@@ -298,6 +300,10 @@ module pf_tb;
           sym_im[p] = sign * corner_im(format) * amplitude;
         end else begin
           value[p] = random_symbol(format, xorshift(ch_rng[ctx]), amplitude, sym_re[p], sym_im[p]);
+        end
+        if (p == 1 && ch_turn_y[ctx]) begin
+          sym_re[p] = -sym_re[p];
+          sym_im[p] = -sym_im[p];
         end
         for (int half = 0; half < 2; half++) begin
           int s = 2 * k + half;

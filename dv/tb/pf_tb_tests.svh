@@ -1071,6 +1071,114 @@ task automatic test_format_reconfig();
   end
 endtask
 
+// PILOT PAIR ACROSS THE FRAME WRAP
+// A restart puts the first pilot at frame position N-1 and the second at 0. The restart block's
+// lane 0 comes out of the FFE as zero, in sectors (0, 0), and polarization Y arrives turned by a
+// half turn, so the second pilot is in the same sectors. Position 0 then hits from the first
+// frame on and fills its run one lane after the first pilot's run came one hit short. The
+// channel stops before each restart, so the restart block is the first block sent after it and
+// the pilot positions are exact.
+task automatic pilot_wrap_run(int period);
+  longint limit = longint'(LOCK_HITS + 1) * period + 2 * P;  // one hunt and one verified frame
+  truth_start();
+  channel_start(0, 4, 1 << 20, SOURCE_RANDOM, period);
+  ch_pilot_offset[0] = period - 1 - int'(LAG);
+  ch_turn_y[0] = 1'b1;
+  wait_lock(0, 1'b1, int'(REACQUIRE_SYMBOLS / P) * 8);
+  wait_cycles(800);
+  ch_left[0] = 0;
+  drain_and_account();
+  $display("pf_tb: %s period %0d: lock after %0d symbols, pilot position %0d", test_name, period,
+           sb_lock_symbols[0], pf_model_probe(0, 4));
+  if (pf_model_probe(0, 4) != period - 1)
+    $fatal(1, "pf_tb: %s period %0d locked on position %0d, not on the first pilot at %0d", test_name,
+           period, pf_model_probe(0, 4), period - 1);
+  if (sb_lock_symbols[0] > limit)
+    $fatal(1, "pf_tb: %s period %0d took %0d symbols to lock, one hunt takes at most %0d", test_name,
+           period, sb_lock_symbols[0], limit);
+  if (sb_lock_lost[0] != 0) $fatal(1, "pf_tb: %s period %0d lost lock", test_name, period);
+  if (misaligned != 0) $fatal(1, "pf_tb: %s period %0d removed the wrong lanes in %0d beats", test_name, period, misaligned);
+  if (bits_checked == 0) $fatal(1, "pf_tb: %s period %0d checked no bit", test_name, period);
+  if (errors_between(0, 1 << 30) != 0)
+    $fatal(1, "pf_tb: %s period %0d has %0d bit errors after lock", test_name, period, errors_between(0, 1 << 30));
+endtask
+
+task automatic test_pilot_pair_wrap();
+  cfg_t cfg = random_cfg(1);
+  cfg.pilot_period = 40;
+  commit(0, cfg);
+  pilot_wrap_run(40);
+
+  // RESTARTING COMMIT
+  cfg.pilot_period = 47;
+  commit(0, cfg);
+  pilot_wrap_run(47);
+endtask
+
+// FREQUENCY AVERAGE COMMIT
+// Review case V1: a commit lowers foe_alpha from 9 to 1 on a DP-QPSK context whose average has
+// settled. The commit restarts the context, so the mean stays inside the CORDIC's range. A first
+// pass without the commit records the seven other contexts, which must come out bit-identical.
+task automatic foe_alpha_pass(bit lower);
+  int blocks = 1600;
+  int settle = 8000;  // two time constants of the average at foe_alpha 9 and 4 slots
+  cfg_t cfg = cfg_default();
+  cfg.groups = 1;
+  cfg.pilot_period = 40;
+  cfg.foe_alpha = 9;
+  for (int c = 1; c < 8; c++) begin
+    cfg_t other = cfg_format(c % 4, 1, (c % 3 == 0) ? 0 : 40 + 24 * c);
+    other.rde = c / 4;
+    commit(c, other);
+  end
+  commit(0, cfg);
+  truth_start();
+  for (int c = 0; c < 8; c++) channel_start(c, 4, blocks, SOURCE_RANDOM, c + 1);
+  wait_lock(0, 1'b1, int'(REACQUIRE_SYMBOLS / P) * 8);
+  wait_cycles(settle);
+  if (lower) begin
+    int restart_before = sb_restart_seq[0];
+    longint average = longint'(pf_model_probe(0, 6)) << 8;
+    $display("pf_tb: %s average of context 0 at %0d before the commit", test_name, average);
+    // Without the restart the mean would be the average shifted by one
+    if (average < (longint'(1) << CORDIC_W))
+      $fatal(1, "pf_tb: %s average %0d too small to leave the CORDIC's range at foe_alpha 1", test_name, average);
+    cfg.foe_alpha = 1;
+    commit(0, cfg);
+    // The hunt at period 40 can relock within a few hundred cycles, so the restart block is
+    // awaited rather than the lock bit's fall
+    for (int waited = 0; sb_restart_seq[0] == restart_before; waited += 16) begin
+      if (waited > 2000) $fatal(1, "pf_tb: %s saw no restart block after the commit", test_name);
+      wait_cycles(16);
+    end
+    for (int waited = 0; sb_lock_symbols[0] < 0; waited += 16) begin
+      if (waited > int'(REACQUIRE_SYMBOLS / P) * 8)
+        $fatal(1, "pf_tb: %s did not relock within %0d cycles", test_name, waited);
+      wait_cycles(16);
+    end
+    $display("pf_tb: %s relock after %0d symbols", test_name, sb_lock_symbols[0]);
+    if (sb_lock_symbols[0] > REACQUIRE_SYMBOLS)
+      $fatal(1, "pf_tb: %s relock took more than %0d symbols", test_name, REACQUIRE_SYMBOLS);
+  end
+  drain_and_account();
+  if (misaligned != 0) $fatal(1, "pf_tb: %s removed the wrong lanes in %0d beats", test_name, misaligned);
+  if (errors_between(relock_symbol, 1 << 30) != 0)
+    $fatal(1, "pf_tb: %s has %0d bit errors after lock", test_name, errors_between(relock_symbol, 1 << 30));
+  for (int c = 0; c < 8; c++)
+    if (sb_per_ctx[c] != blocks) $fatal(1, "pf_tb: %s context %0d sent %0d of %0d blocks", test_name, c, sb_per_ctx[c], blocks);
+endtask
+
+task automatic test_foe_alpha_commit();
+  if (CONTEXTS < 8) $fatal(1, "pf_tb: %s needs eight contexts", test_name);
+  record_pass = 1'b1;
+  foe_alpha_pass(1'b0);
+  record_pass = 1'b0;
+  start_test();
+  compare_pass = 1'b1;
+  compare_skip = 0;
+  foe_alpha_pass(1'b1);
+endtask
+
 // MIXED-FORMAT ISOLATION
 // The stalled context and the seven others run four formats. The model comparison shows the seven
 // unchanged, so no recorded pass is needed.
@@ -1255,6 +1363,8 @@ initial begin
     "update_delay_corner": cycle_budget = 20000;
     "commit_share_format_stalled": cycle_budget = 40000;
     "format_registers": cycle_budget = 5000;
+    "pilot_pair_wrap": cycle_budget = 60000;
+    "foe_alpha_commit": cycle_budget = 120000;
     "vector_run": cycle_budget = 1000000;
     default: cycle_budget = 40000;
   endcase
@@ -1303,6 +1413,8 @@ initial begin
     "commit_share_format_stalled": test_commit_stalled();
     "format_registers": test_format_registers();
     "vector_run": test_vector_run();
+    "pilot_pair_wrap": test_pilot_pair_wrap();
+    "foe_alpha_commit": test_foe_alpha_commit();
     default: $fatal(1, "pf_tb: unknown test %s", test_name);
   endcase
   pass();
