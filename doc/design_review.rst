@@ -156,4 +156,5 @@ yet, and the known-issues list in the README carries it.
      - A change of ``foe_alpha`` is a restarting change, so the average
        starts from zero with its new fraction bits. An assertion in the
        frequency estimator checks that the mean fits the CORDIC.
-     - not yet covered by a directed test; the assertion runs in every test
+     - ``foe_alpha_commit`` (9 to 1 on a settled DP-QPSK context beside
+       seven others); the assertion runs in every test

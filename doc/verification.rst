@@ -75,6 +75,17 @@ are bound into every top-level run.
      - relock within 2^16 of the context's symbols after a restarting commit
    * - ``pilot_straddle``
      - the pilot pair straddles two blocks (first pilot in the last lane)
+   * - ``pilot_pair_wrap``
+     - after a restart from reset and after a restarting commit, the pilot
+       pair sits at frame positions ``N-1`` and 0 and the hunt meets the
+       second pilot first; the lock comes from that one hunt, on the first
+       pilot
+   * - ``foe_alpha_commit``
+     - review case V1: ``foe_alpha`` goes from 9 to 1 on a DP-QPSK context
+       whose average would overflow the CORDIC at the new setting; the
+       context restarts and relocks within 2^16 of its symbols without bit
+       errors, and seven contexts beside it are bit-identical to a recorded
+       pass without the commit
    * - ``status_sticky``
      - a sticky bit survives writes to the other registers and clears only
        by its own write of one
@@ -90,9 +101,12 @@ are bound into every top-level run.
        where pilots are on, no lock where they are off, and no bit error on
        context 0 of each pass
    * - ``slips_formats``
-     - two quarter-turn steps per format, the second on a pilot, none left
+     - two 90-degree steps per format, the second on a pilot, none left
        uncorrected two pilot periods after the step, and ``CNT_SLIP`` equal to
-       the model's count
+       the model's count. A quarter-turn format raises a slip event for every
+       step. A half-turn format raises one wherever its phase search turned
+       against the step and left a half turn. Each format is checked on its
+       own
    * - ``saturation_16qam``
      - DP-16-QAM with the ADC clipping, then full-scale noise
    * - ``bpsk_elliptical``
@@ -100,8 +114,10 @@ are bound into every top-level run.
        separates and shows no bit error after lock
    * - ``format_reconfig``
      - one context goes from DP-QPSK to DP-16-QAM, DP-BPSK and DP-8-QAM by
-       commits in mid frame beside seven contexts of mixed formats, and
-       relocks within 2^16 of its symbols each time
+       commits in mid frame beside seven contexts of mixed formats, with its
+       channel changing format at the restart block. It relocks within 2^16
+       of its symbols each time with no bit error after the relock, and the
+       seven are bit-identical to a recorded pass without the commits
    * - ``multi_context_isolation_formats``
      - the isolation test with the eight contexts in four formats
    * - ``update_delay_corner``
@@ -116,11 +132,52 @@ are bound into every top-level run.
    * - ``vector_run_example``
      - a short DP-QPSK channel run at 16 dB through ``vector_run``
 
-The tests that need a format other than DP-QPSK are in ``KNOWN_FAIL`` until
-those formats are built. Their own source gives ``L`` 32 ADC units in every
+The format tests' own source gives ``L`` 32 ADC units in every
 format, so the recommended ``sym_level`` of 128 applies. The channel files
 use the generator's ``--amplitude`` for the same level (22.6, 32, 55.4 and
 71.6 RMS per real component for DP-BPSK, DP-QPSK, DP-8-QAM and DP-16-QAM).
+
+Causes of the pilot and format failures
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each case below was worked first on the floating-point model and the
+bit-exact model with the test's own vectors and settings. The engine was
+bit-exact against the bit-exact model throughout.
+
+- ``slips_formats`` measured a step's effect from the step symbol. A step at
+  symbol ``m`` reaches the output from lane ``m`` on, because the FFE spans
+  ``LAG`` symbols back, and the phase search then turns the whole sub-block
+  of that lane. In DP-8-QAM the symbol before the step (2999 for the step at
+  3001) came out wrong, and its two bit errors were counted as errors before
+  the first step and as errors left by the step before. Both models show the
+  same. The test now starts each step's window at that sub-block. DP-BPSK and
+  DP-8-QAM then pass: in each, the phase search followed one of the two steps
+  and turned against the other, which left a half turn that was corrected as
+  a slip. DP-16-QAM still has 2 bit errors between lock and the first step
+  (symbols 1332 and 1422), which the floating-point model also shows (1332
+  and 1455), so its failure is the DP-16-QAM accuracy after lock and not in
+  the pilot unit.
+- ``format_reconfig`` sent the old format for the first six blocks of the
+  DP-BPSK generation, because the channel changed format only after the
+  commit had been applied and read back. CMA with the DP-BPSK radius and step
+  took large steps on 16-QAM levels and left output X a mixture of the two
+  streams with a constant modulus, the case the orthogonality constraint does
+  not prevent (review case S2). The decision-directed loop separates such a
+  mixture slowly, so at lock output X was still spread (a real part of 1 to
+  160 for a level of 128) and two symbols crossed zero. The floating-point
+  model on the same blocks never locked. Started at the block where the
+  channel changed format, both models lock, the bit-exact one 2,048 symbols
+  sooner, with a real part of at least 105 on both outputs and no bit
+  error. The test now pauses the context's
+  channel until its beats have left, applies the commit, and resumes in the
+  new format, so the restart block is the first block of the new format.
+- A restart that puts the pilot pair at frame positions ``N-1`` and 0 made the
+  hunt meet the second pilot first. Each position scores from the second
+  frame of the hunt, and position 0 comes first in it, so the second pilot
+  reached the lock score one lane after the first pilot reached 7. VERIFY then
+  tested the second pilot against a data symbol, failed, and the hunt ran
+  again (768 symbols instead of 368 at period 40 in ``pilot_pair_wrap``). The
+  hunt now takes the position before when its score is 7.
 
 Channel runs
 ~~~~~~~~~~~~
