@@ -241,6 +241,23 @@ void test_rings() {
               "radius error saturates");
 }
 
+// UPDATE DELAY AND PERIOD
+void test_update_delay() {
+  Config cfg;
+  const int smallest[9] = {0, 1, 2, 3, 3, 3, 4, 4, 4};  // shortest legal period per share, log2
+  for (int groups = 1; groups <= 8; ++groups) {
+    cfg.groups = groups;
+    check(cfg.delay() == 12 * groups, "D = 12 blocks per group", 12 * groups, cfg.delay());
+    cfg.upd_log2 = smallest[groups];
+    check(cfg.update_legal(), "shortest legal period accepted", smallest[groups], cfg.upd_log2);
+    cfg.upd_log2 = smallest[groups] - 1;
+    check(!cfg.update_legal(), "period below it refused", smallest[groups] - 1, cfg.upd_log2);
+  }
+  cfg.groups = 8;
+  cfg.upd_log2 = 4;
+  check(cfg.update_legal(), "reset period legal at eight groups", 128, kPending << cfg.upd_log2);
+}
+
 // ADAPTATION MODES
 struct AdaptCase {
   Params params;
@@ -295,16 +312,16 @@ void test_modes() {
   check_point(delta.at(1, 1, 3), {26, 88}, "BPSK Y follows X by orthogonality");
   check_point(delta.at(1, 0, 3), {0, 0}, "BPSK Y error is zero");
 
-  // Radius-directed on 16-QAM, error 1172 - j391 on both outputs, mu_dd 1
+  // Radius-directed on 16-QAM, error 1172 - j391 on both outputs, with the CMA step of 1
   AdaptCase radius;
   radius.y[0][0] = radius.y[1][0] = {300, -100};
   cfg.format = FMT_16QAM;
   cfg.rde = 1;
-  cfg.mu_cma = 0;
-  cfg.mu_dd = 1;
+  cfg.mu_cma = 1;
+  cfg.mu_dd = 0;
   delta = radius.run(cfg, &formed, &mode);
   check(mode == Adapt::RADIUS, "rde set gives radius-directed", Adapt::RADIUS, mode);
-  check_point(delta.at(0, 0, 3), {977, -977}, "radius update with mu_dd");
+  check_point(delta.at(0, 0, 3), {977, -977}, "radius update with mu_cma");
   check_point(delta.at(1, 0, 3), {977, -977}, "radius update of output Y");
 
   cfg.cma_periods = 1;
@@ -535,6 +552,7 @@ int main() {
   test_sectors();
   test_foe();
   test_rings();
+  test_update_delay();
   test_modes();
   test_bps();
   test_cordic();

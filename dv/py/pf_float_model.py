@@ -22,7 +22,7 @@ class Settings:
     phases: int = 16
     adapt_syms: int = 4         # S
     sub_syms: int = 8
-    rounds: int = 2             # R
+    rounds: int = 3             # R
     groups: int = 4
     upd_log2: int = 4
     mu_cma: float = 4
@@ -297,7 +297,7 @@ class Receiver:
         if (n + 1) % cfg.period:
             return
         if cfg.adapt_en:
-            mu = cfg.mu_cma if cma else cfg.mu_dd
+            mu = cfg.mu_cma if cma or cfg.rde else cfg.mu_dd
             delta = self.gradient * 2.0 ** -(mu + 20)
             if constrained:
                 delta[1, 1] = np.conj(delta[0, 0, ::-1])

@@ -330,7 +330,7 @@ task automatic test_apb_unmapped();
 
   // RESET VALUES
   // The formats field is checked by format_registers
-  expect_read(REG_BUILD1, 32'h0004_2444, 32'h000F_FFFF);
+  expect_read(REG_BUILD1, 32'h0004_3844, 32'h000F_FFFF);
   for (int c = 0; c < CONTEXTS; c++)
     for (int i = 0; i < 4; i++) begin
       expect_read(ctx_addr(c, OFS_CFG0 + 12'(4 * i)), cfg_reset(i));
@@ -366,7 +366,7 @@ task automatic test_apb_unmapped();
     cfg.groups = 2;
     cfg.upd_log2 = 7;
     commit(0, cfg, 1'b1);
-    cfg.upd_log2 = 1;  // 2 * PENDING < 8 * groups
+    cfg.upd_log2 = 1;  // 2 * PENDING < 12 * groups
     commit(0, cfg, 1'b1);
     cfg.upd_log2 = 2;
     cfg.pilot_period = 20;
@@ -392,6 +392,21 @@ task automatic truth_start();
   locked_beats = 0;
   bits_checked = 0;
   misaligned = 0;
+endtask
+
+// Every context's random source records its symbols, and count_bits checks each context's own
+// bits from its first locked beat on.
+task automatic truth_all_start();
+  for (int c = 0; c < CONTEXTS; c++) begin
+    src_x[c].delete();
+    src_y[c].delete();
+    src_pilot[c].delete();
+    src_seq0[c] = in_seq[c];
+    ctx_bits[c] = 0;
+    ctx_errors[c] = 0;
+    ctx_misaligned[c] = 0;
+  end
+  truth_all = 1'b1;
 endtask
 
 task automatic wait_lock(int ctx, bit locked, int limit);
@@ -811,6 +826,9 @@ typedef struct {
   int width4;
 } format_run_t;
 
+// Bit errors fail the test after the last pass, so that every setting is run
+int format_bit_failures = 0;
+
 task automatic format_pass(format_run_t runs[$], int blocks);
   for (int c = 0; c < runs.size(); c++) begin
     cfg_t cfg = cfg_format(runs[c].format, runs[c].groups, runs[c].period);
@@ -820,6 +838,7 @@ task automatic format_pass(format_run_t runs[$], int blocks);
     commit(c, cfg);
   end
   truth_start();
+  truth_all_start();
   for (int c = 0; c < runs.size(); c++) channel_start(c, 4 * runs[c].groups, blocks, SOURCE_RANDOM, c + 1);
   drain_and_account();
 
@@ -834,15 +853,26 @@ task automatic format_pass(format_run_t runs[$], int blocks);
     end
     if (sb_lock_symbols[c] < 0) $fatal(1, "pf_tb: %s context %0d (%s) never locked", test_name, c, name);
     if (sb_lock_lost[c] != 0) $fatal(1, "pf_tb: %s context %0d (%s) lost lock", test_name, c, name);
-    $display("pf_tb: %s context %0d %s, lock after %0d symbols, %0d beats", test_name, c, name,
-             sb_lock_symbols[c], sb_per_ctx[c]);
+    $display("pf_tb: %s context %0d %s, lock after %0d symbols, %0d beats, %0d bit errors in %0d bits",
+             test_name, c, name, sb_lock_symbols[c], sb_per_ctx[c], ctx_errors[c], ctx_bits[c]);
+    if (ctx_misaligned[c] != 0)
+      $fatal(1, "pf_tb: %s context %0d (%s) removed the wrong lanes in %0d beats", test_name, c, name,
+             ctx_misaligned[c]);
+    if (ctx_bits[c] == 0) $fatal(1, "pf_tb: %s context %0d (%s) checked no bit", test_name, c, name);
+    if (ctx_errors[c] != 0) begin
+      $display("pf_tb: %s ERROR context %0d (%s) has %0d bit errors in %0d bits after lock", test_name, c,
+               name, ctx_errors[c], ctx_bits[c]);
+      format_bit_failures++;
+    end
   end
   if (runs[0].period != 0) begin
     if (misaligned != 0) $fatal(1, "pf_tb: %s removed the wrong lanes in %0d beats", test_name, misaligned);
     if (bits_checked == 0) $fatal(1, "pf_tb: %s checked no bit on context 0", test_name);
-    if (errors_between(0, 1 << 30) != 0)
-      $fatal(1, "pf_tb: %s context 0 has %0d bit errors in %0d bits after lock", test_name,
-             errors_between(0, 1 << 30), bits_checked);
+    if (errors_between(0, 1 << 30) != 0) begin
+      $display("pf_tb: %s ERROR context 0 has %0d bit errors in %0d bits after lock", test_name,
+               errors_between(0, 1 << 30), bits_checked);
+      format_bit_failures++;
+    end
   end
 endtask
 
@@ -876,6 +906,8 @@ task automatic test_formats_shares();
     passes++;
   end
   $display("pf_tb: %s ran 72 settings in %0d passes", test_name, passes);
+  if (format_bit_failures != 0)
+    $fatal(1, "pf_tb: %s found bit errors after lock %0d times", test_name, format_bit_failures);
 endtask
 
 // SLIPS IN EVERY FORMAT
@@ -1207,7 +1239,7 @@ task automatic test_isolation_formats();
 endtask
 
 // UPDATE DELAY CORNER
-// At 32 slots D is 64 blocks and the shortest legal period is 16 blocks, so four updates are always
+// At 32 slots D is 96 blocks and the shortest legal period is 16 blocks, so six updates are always
 // pending and each is due at block n + D with the blocks before it still in the pipeline.
 task automatic test_update_corner();
   logic [31:0] live;
@@ -1219,14 +1251,14 @@ task automatic test_update_corner();
     if (pass > 0) start_test();
     commit(0, cfg);
     apb_read(ctx_addr(0, OFS_LIVE), live);
-    if (int'(live[30:24]) != 64) $fatal(1, "pf_tb: %s LIVE update delay %0d, expected 64", test_name, live[30:24]);
+    if (int'(live[30:24]) != 96) $fatal(1, "pf_tb: %s LIVE update delay %0d, expected 96", test_name, live[30:24]);
     channel_start(0, 32, 500, SOURCE_RANDOM, pass + 1);
     drain_and_account();
     apb_read(ctx_addr(0, OFS_LIVE), live);
     if (!live[3]) $fatal(1, "pf_tb: %s %s rde %0d never left CMA", test_name, format_name(cfg.format), cfg.rde);
     if (sb_lock_symbols[0] < 0 || sb_lock_lost[0] != 0)
       $fatal(1, "pf_tb: %s %s rde %0d did not hold its lock", test_name, format_name(cfg.format), cfg.rde);
-    $display("pf_tb: %s %s rde %0d, %0d blocks at D = 64, periods ended %0d", test_name, format_name(cfg.format),
+    $display("pf_tb: %s %s rde %0d, %0d blocks at D = 96, periods ended %0d", test_name, format_name(cfg.format),
              cfg.rde, sb_per_ctx[0], pf_model_probe(0, 2));
   end
 endtask
@@ -1323,6 +1355,7 @@ task automatic test_vector_run();
   if ($value$plusargs("mu_dd=%d", value)) cfg.mu_dd = value;
   if ($value$plusargs("cma_periods=%d", value)) cfg.cma_periods = value;
   if ($value$plusargs("foe_alpha=%d", value)) cfg.foe_alpha = value;
+  if ($value$plusargs("foe_en=%d", value)) cfg.foe_en = value;
   $display("pf_tb: %s %s, %0d slots, period %0d, CFG 0x%08h 0x%08h 0x%08h 0x%08h", run_name,
            format_name(format), 4 * groups, period, cfg_word(cfg, 0), cfg_word(cfg, 1), cfg_word(cfg, 2),
            cfg_word(cfg, 3));
@@ -1354,7 +1387,7 @@ initial begin
     "backpressure_long": cycle_budget = 60000;
     "multi_context_isolation": cycle_budget = 80000;
     "relock_new_offset", "reacquire_budget": cycle_budget = 120000;
-    "formats_shares": cycle_budget = 150000;
+    "formats_shares": cycle_budget = 1000000;
     "slips_formats": cycle_budget = 20000;
     "saturation_16qam": cycle_budget = 20000;
     "bpsk_elliptical": cycle_budget = 20000;
