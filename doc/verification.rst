@@ -152,12 +152,17 @@ bit-exact against the bit-exact model throughout.
   3001) came out wrong, and its two bit errors were counted as errors before
   the first step and as errors left by the step before. Both models show the
   same. The test now starts each step's window at that sub-block. DP-BPSK and
-  DP-8-QAM then pass: in each, the phase search followed one of the two steps
-  and turned against the other, which left a half turn that was corrected as
-  a slip. DP-16-QAM still has 2 bit errors between lock and the first step
-  (symbols 1332 and 1422), which the floating-point model also shows (1332
-  and 1455), so its failure is the DP-16-QAM accuracy after lock and not in
-  the pilot unit.
+  DP-8-QAM then pass. Their phase search followed some steps and turned
+  against others, and each half turn left that way was corrected as a slip
+  within two pilot periods. DP-16-QAM still has 4 bit errors between lock
+  and the first step (symbols 1332, 1725, 1883 and 2093), and the
+  floating-point model has errors at 1883 and 2093 as well, so its failure
+  is the DP-16-QAM accuracy after lock and not in the pilot unit. Its source
+  clips 6.5% of the samples at the ADC. At 60 instead of 71.6 RMS (2%
+  clipped) the floating-point model keeps only an error just after lock and
+  loses those at 1883 and 2093, which points at the clipping. The bit-exact
+  model's fixed shifts assume the recommended level, so it was not compared
+  at 60 RMS.
 - ``format_reconfig`` sent the old format for the first six blocks of the
   DP-BPSK generation, because the channel changed format only after the
   commit had been applied and read back. CMA with the DP-BPSK radius and step
