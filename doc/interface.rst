@@ -480,7 +480,7 @@ position ``qp`` is that position, or the position before it
 (``pos-1`` mod ``N``) if that one holds a score of at least 7. Old scores are
 never used, because every position is new again when HUNT is entered.
 
-The second rule finds the pair in either order. Each position first scores
+Taking the position before finds the pair in either order. Each position first scores
 in the frame after the one in which HUNT began, so when HUNT begins on the
 second pilot, that pilot reaches 8 one lane after the first pilot reached 7.
 After a restart this is the pair at positions ``N-1`` and 0.
@@ -522,7 +522,8 @@ position ``qp`` or ``qp+1`` is a pilot and is removed from the output.
 
 A slip is corrected at the second good frame after it, so every 90-degree
 step is corrected within two pilot periods, including one landing on a
-pilot.
+pilot. With pilots off there is no lock, no removal and no slip correction,
+and the slip target does not apply.
 
 In the half-turn formats a 90-degree step is not a symmetry of the
 constellation. It puts the best test phase at the edge of the half-turn
@@ -531,8 +532,7 @@ other, depending on the sub-blocks around the step. If the unwrap turns with
 the step, nothing is left to correct and no slip is counted. If it turns
 against it, the stream is left a half turn off, which is a slip of the
 format and is corrected as above. Either way the output is right again
-within two pilot periods. With pilots off there is no lock, no removal and no slip correction,
-and the slip target does not apply.
+within two pilot periods.
 
 Formats and soft decisions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
