@@ -435,9 +435,9 @@ keep the hit run in stage 1 and only a count of the HUNT lanes still to go
 ``LOCK_HITS*N`` less the HUNT lanes already processed in that block, and
 every later HUNT block takes ``P`` off, stopping at zero.
 
-The pilot position is the locking lane's position, or the one before it when
-that lane's run was one hit short of full. Stage 1 registers this flag for
-every lane, from the run of the lane before it. For lane 0 the flag and the
+The pilot position is the locking lane's position, or the position of the
+lane before it when that lane's run reached ``LOCK_HITS-1``. Stage 1
+registers this flag for every lane, from the run of the lane before it. For lane 0 the flag and the
 position come from the previous block's last lane, which the frame state of
 the context keeps. A data position just before the pilot whose random hits run
 that long sends VERIFY to a wrong pair, which costs one more hunt. Seven

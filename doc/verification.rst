@@ -183,7 +183,7 @@ bit-exact against the bit-exact model throughout.
   reached the lock score one lane after the first pilot reached 7. VERIFY then
   tested the second pilot against a data symbol, failed, and the hunt ran
   again (768 symbols instead of 368 at period 40 in ``pilot_pair_wrap``). The
-  hunt now takes the position before when its score is 7.
+  hunt now takes the position before when its score is at least 7.
 
 Channel runs
 ~~~~~~~~~~~~
