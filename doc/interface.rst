@@ -491,9 +491,15 @@ was entered. If ``h < N`` the position is new: its quadrant pair is stored
 and its score set to 0. Otherwise a hit is ``sec(s_X)`` and ``sec(s_Y)``
 both equal to the stored pair. A hit adds one to the score (saturating at 15)
 and a miss sets it to 0. The quadrant pair is then stored. When the score
-reaches 8 the position becomes the pilot position ``qp`` and the state becomes
-VERIFY from the next lane on. Old scores are never used, because every
-position is new again when HUNT is entered.
+reaches 8 the state becomes VERIFY from the next lane on, and the pilot
+position ``qp`` is that position, or the position before it
+(``pos-1`` mod ``N``) if that one holds a score of at least 7. Old scores are
+never used, because every position is new again when HUNT is entered.
+
+Taking the position before finds the pair in either order. Each position first scores
+in the frame after the one in which HUNT began, so when HUNT begins on the
+second pilot, that pilot reaches 8 one lane after the first pilot reached 7.
+After a restart this is the pair at positions ``N-1`` and 0.
 
 VERIFY. At position ``qp`` the quadrants ``a0_X``, ``a0_Y`` are recorded. At
 position ``qp+1`` (mod ``N``), if ``a0`` was recorded in this state, with
@@ -534,6 +540,15 @@ A slip is corrected at the second good frame after it, so every 90-degree
 step is corrected within two pilot periods, including one landing on a
 pilot. With pilots off there is no lock, no removal and no slip correction,
 and the slip target does not apply.
+
+In the half-turn formats a 90-degree step is not a symmetry of the
+constellation. It puts the best test phase at the edge of the half-turn
+search range, and the unwrap follows it by a quarter turn one way or the
+other, depending on the sub-blocks around the step. If the unwrap turns with
+the step, nothing is left to correct and no slip is counted. If it turns
+against it, the stream is left a half turn off, which is a slip of the
+format and is corrected as above. Either way the output is right again
+within two pilot periods.
 
 Formats and soft decisions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -118,10 +118,17 @@ PF_TB_FORMAT_TESTS := formats_shares formats_shares_min formats_shares_max slips
 TESTS += $(PF_TB_FORMAT_TESTS) vector_run_example
 
 # Known failures, each listed with its reason in the README: DP-8-QAM keeps bit
-# errors after lock in the format tests of the default and min builds, DP-16-QAM
-# has bit errors before the first slip, and DP-BPSK keeps bit errors after its
-# relock in format_reconfig. Every one of them is bit-exact against the model.
-KNOWN_FAIL += formats_shares formats_shares_min slips_formats format_reconfig
+# errors after lock in the format tests of the default and min builds, and
+# DP-16-QAM has bit errors before the first slip. Every one of them is bit-exact
+# against the model.
+KNOWN_FAIL += formats_shares formats_shares_min slips_formats
+
+# PILOT PAIR WRAP AND FREQUENCY AVERAGE COMMIT
+# pilot_pair_wrap restarts with the pilot pair at frame positions N-1 and 0. foe_alpha_commit
+# lowers foe_alpha on a settled context (review case V1) beside seven others.
+$(eval $(call pf_tb_test,pilot_pair_wrap,pilot_pair_wrap,rtl/pf_build_min.f))
+$(eval $(call pf_tb_test,foe_alpha_commit,foe_alpha_commit,rtl/pf_build_default.f))
+TESTS += pilot_pair_wrap foe_alpha_commit
 
 # EGRESS RULE, PROPERTIES AND COVER POINTS
 # The egress tests check the changed egress rule (selection from the ready bits

@@ -24,6 +24,19 @@ function automatic int errors_between(longint from, longint to);
   return total;
 endfunction
 
+// The first few symbols with errors, for failure messages
+function automatic string error_symbols(longint from, longint to);
+  string text = "";
+  int listed = 0;
+  foreach (sym_errors[m]) begin
+    if (m < from || m >= to) continue;
+    if (listed == 8) return {text, " ..."};
+    text = {text, $sformatf(" %0d", m)};
+    listed++;
+  end
+  return text;
+endfunction
+
 task automatic run_vectors(cfg_t cfg, int slots);
   if (vectors == "") $fatal(1, "pf_tb: %s needs +vectors=PREFIX", test_name);
   load_vectors(vectors);
@@ -910,14 +923,54 @@ task automatic test_formats_shares();
 endtask
 
 // SLIPS IN EVERY FORMAT
-// One vector file per format, each with a step on a data symbol and one on a pilot.
+// One vector file per format, each with a step on a data symbol and one on a pilot. Every format
+// is checked on its own and the failures are listed at the end, so one format cannot hide another.
+localparam int SUB_BLOCK = 8;  // symbols per phase search sub-block
+
+// First symbol whose output can depend on a step at symbol m: the FFE reaches LAG symbols back,
+// to lane m, and the phase search turns that lane's whole sub-block.
+function automatic longint step_reach(longint m);
+  return (m / SUB_BLOCK) * SUB_BLOCK - int'(LAG);
+endfunction
+
+function automatic string slips_format_check(int format, int period, int slips[$], longint slip_at[$],
+                                             int counted, int expected);
+  int placed = 0;
+  if (lock_symbol < 0) return "never locked";
+  if (lock_symbol > REACQUIRE_SYMBOLS) return $sformatf("locked after %0d symbols", lock_symbol);
+  if (misaligned != 0) return $sformatf("removed the wrong lanes in %0d locked beats", misaligned);
+  if (sb_lock_lost[0] != 0) return "lost lock";
+  if (errors_between(lock_symbol, step_reach(slips[0])) != 0)
+    return $sformatf("%0d bit errors between lock and the first step", errors_between(lock_symbol, step_reach(slips[0])));
+  if (counted != expected) return $sformatf("CNT_SLIP %0d, model %0d", counted, expected);
+  for (int i = 0; i < slips.size(); i++) begin
+    longint from = slips[i] + 2 * period + 2;
+    longint to = (i + 1 < slips.size()) ? step_reach(slips[i+1]) : bits_x.size();
+    int events = 0;
+    foreach (slip_at[e]) if (slip_at[e] >= step_reach(slips[i]) && slip_at[e] < from + P) events++;
+    placed += events;
+    if (errors_between(from, to) != 0)
+      return $sformatf("step at symbol %0d not corrected within two pilot periods", slips[i]);
+    // A quarter step is always a slip of a quarter-turn format. A half-turn format's search turns
+    // with it or against it, and only a half turn left after the search's two sub-blocks is a slip.
+    if (events == 0 && (format == FORMAT_QPSK || format == FORMAT_16QAM))
+      return $sformatf("step at symbol %0d raised no slip event", slips[i]);
+    if (events == 0 && errors_between(step_reach(slips[i]) + 2 * SUB_BLOCK, from) != 0)
+      return $sformatf("step at symbol %0d left a half turn without a slip event", slips[i]);
+  end
+  if (placed != slip_at.size()) return $sformatf("%0d slip events away from the steps", slip_at.size() - placed);
+  return "";
+endfunction
+
 task automatic test_slips_formats();
   string base = vectors;
+  string failed[$];
   int period = 40;
   int slips[$] = '{3001, 6000};
   foreach (FORMAT_ORDER[f]) begin
     logic [31:0] value;
-    int expected;
+    string verdict;
+    longint slip_at[$];  // end of the block whose beat raised each slip event, as a symbol
     int format = FORMAT_ORDER[f];
     cfg_t cfg = cfg_format(format, 8, period);
     if (f > 0) start_test();
@@ -925,35 +978,36 @@ task automatic test_slips_formats();
     ch_truth = 1'b0;
     vectors = {base, "/", format_name(format), "/channel"};
     run_vectors(cfg, 32);
+    while (!channels_idle() || !all_seen()) begin
+      wait_cycles(1);
+      if (sb_started[0] && pf_model_probe(0, 3) > slip_at.size())
+        slip_at.push_back(longint'(seq_ahead(file_seq0, sb_last_seq[0]) + 1) * int'(P) - int'(LAG));
+    end
     drain_and_account();
-    report_lock(period);
-    if (sb_lock_lost[0] != 0) $fatal(1, "pf_tb: %s %s lost lock", test_name, format_name(format));
+    $display("pf_tb: %s %s lock after %0d symbols, %0d losses, slip events at %p", test_name, format_name(format),
+             lock_symbol, sb_lock_lost[0], slip_at);
+    if (lock_symbol >= 0)
+      $display("pf_tb: %s %s %0d bit errors between lock and the first step's reach", test_name,
+               format_name(format), errors_between(lock_symbol, step_reach(slips[0])));
     for (int i = 0; i < slips.size(); i++) begin
       longint from = slips[i] + 2 * period + 2;
-      longint to = (i + 1 < slips.size()) ? slips[i+1] : bits_x.size();
-      int errors = errors_between(from, to);
-      $display("pf_tb: %s %s slip at symbol %0d: %0d bit errors before symbol %0d, %0d after", test_name,
-               format_name(format), slips[i], errors_between(slips[i], from), from, errors);
-      if (errors != 0)
-        $fatal(1, "pf_tb: %s %s slip at symbol %0d not corrected within two pilot periods", test_name,
-               format_name(format), slips[i]);
+      longint to = (i + 1 < slips.size()) ? step_reach(slips[i+1]) : bits_x.size();
+      $display("pf_tb: %s %s step at symbol %0d: %0d bit errors from symbol %0d to %0d, %0d after", test_name,
+               format_name(format), slips[i], errors_between(step_reach(slips[i]), from), step_reach(slips[i]),
+               from, errors_between(from, to));
       u_cover.slip(format, int'(bits_pilot[slips[i]]));
     end
-    if (errors_between(lock_symbol, slips[0]) != 0)
-      $fatal(1, "pf_tb: %s %s bit errors before the first slip", test_name, format_name(format));
-
-    // A half-turn format may absorb a quarter step in its phase search, so its count can be lower
     apb_read(ctx_addr(0, OFS_CNT_SLIP), value);
-    expected = pf_model_probe(0, 3);
     $display("pf_tb: %s %s CNT_SLIP %0d, model %0d, %0d steps sent", test_name, format_name(format),
-             value[15:0], expected, slips.size());
-    if (int'(value[15:0]) != expected)
-      $fatal(1, "pf_tb: %s %s CNT_SLIP %0d, model %0d", test_name, format_name(format), value[15:0], expected);
-    if ((format == FORMAT_QPSK || format == FORMAT_16QAM) && expected < slips.size())
-      $fatal(1, "pf_tb: %s %s corrected %0d of %0d quarter steps", test_name, format_name(format), expected,
-             slips.size());
+             value[15:0], pf_model_probe(0, 3), slips.size());
+    verdict = slips_format_check(format, period, slips, slip_at, int'(value[15:0]), pf_model_probe(0, 3));
+    if (verdict != "") begin
+      $display("pf_tb: %s %s FAILED: %s", test_name, format_name(format), verdict);
+      failed.push_back(format_name(format));
+    end
   end
   vectors = base;
+  if (failed.size() != 0) $fatal(1, "pf_tb: %s failed in %p", test_name, failed);
 endtask
 
 // ELLIPTICAL DP-BPSK
@@ -973,20 +1027,42 @@ endtask
 
 // FORMAT RECONFIGURATION
 // Context 0 goes through four formats by restarting commits while seven contexts of mixed formats
-// run beside it. The frame position printed is that of the restart block's first symbol.
-task automatic test_format_reconfig();
-  int formats[4] = FORMAT_ORDER;
-  // Odd, so a restart at a block boundary meets a frame start only once in 255 blocks
-  int period = 255;
-  if (CONTEXTS < 8) $fatal(1, "pf_tb: %s needs eight contexts", test_name);
+// run beside it, bit-identical to a recorded pass in which context 0 keeps its format. The frame
+// position printed is that of the restart block's first symbol.
+// The seven others get a fixed number of blocks, more than the reconfiguring pass lasts, so the
+// recorded pass holds every beat that the second pass compares.
+task automatic format_reconfig_start(int period, int others_blocks);
   for (int c = 1; c < 8; c++) begin
     cfg_t cfg = cfg_format(c % 4, 1, (c % 3 == 0) ? 0 : (c % 3 == 1 ? 40 : 256));
     cfg.rde = c / 4;
     commit(c, cfg);
   end
-  commit(0, cfg_format(formats[0], 1, period));
+  commit(0, cfg_format(FORMAT_ORDER[0], 1, period));
   truth_start();
-  for (int c = 0; c < 8; c++) channel_start(c, 4, 1 << 20, SOURCE_RANDOM, c + 1);
+  channel_start(0, 4, 1 << 20, SOURCE_RANDOM, 1);
+  for (int c = 1; c < 8; c++) channel_start(c, 4, others_blocks, SOURCE_RANDOM, c + 1);
+endtask
+
+task automatic test_format_reconfig();
+  int formats[4] = FORMAT_ORDER;
+  // Odd, so a restart at a block boundary meets a frame start only once in 255 blocks
+  int period = 255;
+  int others_blocks = 2048;
+  if (CONTEXTS < 8) $fatal(1, "pf_tb: %s needs eight contexts", test_name);
+
+  // RECORDED PASS WITHOUT RECONFIGURATION
+  record_pass = 1'b1;
+  format_reconfig_start(period, others_blocks);
+  while (ch_left[1] > 0) wait_cycles(16);
+  ch_left[0] = 0;
+  drain_and_account();
+  record_pass = 1'b0;
+  start_test();
+
+  // RECONFIGURING PASS
+  compare_pass = 1'b1;
+  compare_skip = 0;
+  format_reconfig_start(period, others_blocks);
   wait_lock(0, 1'b1, int'(REACQUIRE_SYMBOLS / P) * 8);
   $display("pf_tb: %s %s first lock after %0d symbols", test_name, format_name(formats[0]), sb_lock_symbols[0]);
 
@@ -995,14 +1071,21 @@ task automatic test_format_reconfig();
     longint restart_symbol;
     wait_cycles(400);
     if (errors_between(relock_symbol, 1 << 30) != 0)
-      $fatal(1, "pf_tb: %s %s has %0d bit errors after lock", test_name, format_name(formats[i-1]),
-             errors_between(relock_symbol, 1 << 30));
+      $fatal(1, "pf_tb: %s %s has %0d bit errors after lock at symbol %0d, at symbols%s", test_name,
+             format_name(formats[i-1]), errors_between(relock_symbol, 1 << 30), relock_symbol,
+             error_symbols(relock_symbol, 1 << 30));
 
-    // Aim the request at the middle of a frame
+    // Aim the request at the middle of a frame. The context's channel pauses until its beats have
+    // left, so the new format starts exactly at the restart block. Old-format symbols in the first
+    // blocks of a DP-BPSK generation drive its CMA into a mixture of the two streams that the
+    // decision-directed loop takes thousands of symbols to undo.
     while ((ch_symbol[0] % period) < period / 4 || (ch_symbol[0] % period) >= period / 2) wait_cycles(1);
     commit_symbol = ch_symbol[0];
+    ch_left[0] = 0;
+    while (sb_next[0] != in_seq[0]) wait_cycles(1);
     commit(0, cfg_format(formats[i], 1, period));
     ch_format[0] = formats[i];
+    ch_left[0] = 1 << 20;
     wait_cycles(200);
     if (sb_lock[0]) $fatal(1, "pf_tb: %s still locked after the commit to %s", test_name, format_name(formats[i]));
     wait_lock(0, 1'b1, int'(REACQUIRE_SYMBOLS / P) * 8);
@@ -1017,17 +1100,128 @@ task automatic test_format_reconfig();
              REACQUIRE_SYMBOLS);
   end
   wait_cycles(400);
+  for (int c = 1; c < 8; c++)
+    if (ch_left[c] == 0) $fatal(1, "pf_tb: %s context %0d ran out of blocks before the end", test_name, c);
   for (int c = 0; c < 8; c++) ch_left[c] = 0;
   drain_and_account();
   if (misaligned != 0) $fatal(1, "pf_tb: %s removed the wrong lanes in %0d beats", test_name, misaligned);
   if (errors_between(relock_symbol, 1 << 30) != 0)
-    $fatal(1, "pf_tb: %s %s has %0d bit errors after lock", test_name, format_name(formats[3]),
-           errors_between(relock_symbol, 1 << 30));
+    $fatal(1, "pf_tb: %s %s has %0d bit errors after lock at symbol %0d, at symbols%s", test_name,
+           format_name(formats[3]), errors_between(relock_symbol, 1 << 30), relock_symbol,
+           error_symbols(relock_symbol, 1 << 30));
   for (int c = 1; c < 8; c++) begin
     if (active_cfg[c].pilot_period != 0 && (sb_lock_symbols[c] < 0 || sb_lock_lost[c] != 0))
       $fatal(1, "pf_tb: %s context %0d did not hold its lock", test_name, c);
     expect_counter(c, OFS_CNT_DROP, "CNT_DROP", 0);
   end
+endtask
+
+// PILOT PAIR ACROSS THE FRAME WRAP
+// A restart puts the first pilot at frame position N-1 and the second at 0. The restart block's
+// lane 0 comes out of the FFE as zero, in sectors (0, 0), and polarization Y arrives turned by a
+// half turn, so the second pilot is in the same sectors. Position 0 then hits from the first
+// frame on and fills its run one lane after the first pilot's run came one hit short. The
+// channel stops before each restart, so the restart block is the first block sent after it and
+// the pilot positions are exact.
+task automatic pilot_wrap_run(int period);
+  longint limit = longint'(LOCK_HITS + 1) * period + 2 * P;  // one hunt and one verified frame
+  truth_start();
+  channel_start(0, 4, 1 << 20, SOURCE_RANDOM, period);
+  ch_pilot_offset[0] = period - 1 - int'(LAG);
+  ch_turn_y[0] = 1'b1;
+  wait_lock(0, 1'b1, int'(REACQUIRE_SYMBOLS / P) * 8);
+  wait_cycles(800);
+  ch_left[0] = 0;
+  drain_and_account();
+  $display("pf_tb: %s period %0d: lock after %0d symbols, pilot position %0d", test_name, period,
+           sb_lock_symbols[0], pf_model_probe(0, 4));
+  if (pf_model_probe(0, 4) != period - 1)
+    $fatal(1, "pf_tb: %s period %0d locked on position %0d, not on the first pilot at %0d", test_name,
+           period, pf_model_probe(0, 4), period - 1);
+  if (sb_lock_symbols[0] > limit)
+    $fatal(1, "pf_tb: %s period %0d took %0d symbols to lock, one hunt takes at most %0d", test_name,
+           period, sb_lock_symbols[0], limit);
+  if (sb_lock_lost[0] != 0) $fatal(1, "pf_tb: %s period %0d lost lock", test_name, period);
+  if (misaligned != 0) $fatal(1, "pf_tb: %s period %0d removed the wrong lanes in %0d beats", test_name, period, misaligned);
+  if (bits_checked == 0) $fatal(1, "pf_tb: %s period %0d checked no bit", test_name, period);
+  if (errors_between(0, 1 << 30) != 0)
+    $fatal(1, "pf_tb: %s period %0d has %0d bit errors after lock", test_name, period, errors_between(0, 1 << 30));
+endtask
+
+task automatic test_pilot_pair_wrap();
+  cfg_t cfg = random_cfg(1);
+  cfg.pilot_period = 40;
+  commit(0, cfg);
+  pilot_wrap_run(40);
+
+  // RESTARTING COMMIT
+  cfg.pilot_period = 47;
+  commit(0, cfg);
+  pilot_wrap_run(47);
+endtask
+
+// FREQUENCY AVERAGE COMMIT
+// Review case V1: a commit lowers foe_alpha from 9 to 1 on a DP-QPSK context whose average has
+// settled. The commit restarts the context, so the mean stays inside the CORDIC's range. A first
+// pass without the commit records the seven other contexts, which must come out bit-identical.
+task automatic foe_alpha_pass(bit lower);
+  int blocks = 1600;
+  int settle = 8000;  // two time constants of the average at foe_alpha 9 and 4 slots
+  cfg_t cfg = cfg_default();
+  cfg.groups = 1;
+  cfg.pilot_period = 40;
+  cfg.foe_alpha = 9;
+  for (int c = 1; c < 8; c++) begin
+    cfg_t other = cfg_format(c % 4, 1, (c % 3 == 0) ? 0 : 40 + 24 * c);
+    other.rde = c / 4;
+    commit(c, other);
+  end
+  commit(0, cfg);
+  truth_start();
+  for (int c = 0; c < 8; c++) channel_start(c, 4, blocks, SOURCE_RANDOM, c + 1);
+  wait_lock(0, 1'b1, int'(REACQUIRE_SYMBOLS / P) * 8);
+  wait_cycles(settle);
+  if (lower) begin
+    int restart_before = sb_restart_seq[0];
+    longint average = longint'(pf_model_probe(0, 6)) << 8;
+    $display("pf_tb: %s average of context 0 at %0d before the commit", test_name, average);
+    // Without the restart the mean would be the average shifted by one
+    if (average < (longint'(1) << CORDIC_W))
+      $fatal(1, "pf_tb: %s average %0d too small to leave the CORDIC's range at foe_alpha 1", test_name, average);
+    cfg.foe_alpha = 1;
+    commit(0, cfg);
+    // The hunt at period 40 can relock within a few hundred cycles, so the restart block is
+    // awaited rather than the lock bit's fall
+    for (int waited = 0; sb_restart_seq[0] == restart_before; waited += 16) begin
+      if (waited > 2000) $fatal(1, "pf_tb: %s saw no restart block after the commit", test_name);
+      wait_cycles(16);
+    end
+    for (int waited = 0; sb_lock_symbols[0] < 0; waited += 16) begin
+      if (waited > int'(REACQUIRE_SYMBOLS / P) * 8)
+        $fatal(1, "pf_tb: %s did not relock within %0d cycles", test_name, waited);
+      wait_cycles(16);
+    end
+    $display("pf_tb: %s relock after %0d symbols", test_name, sb_lock_symbols[0]);
+    if (sb_lock_symbols[0] > REACQUIRE_SYMBOLS)
+      $fatal(1, "pf_tb: %s relock took more than %0d symbols", test_name, REACQUIRE_SYMBOLS);
+  end
+  drain_and_account();
+  if (misaligned != 0) $fatal(1, "pf_tb: %s removed the wrong lanes in %0d beats", test_name, misaligned);
+  if (errors_between(relock_symbol, 1 << 30) != 0)
+    $fatal(1, "pf_tb: %s has %0d bit errors after lock", test_name, errors_between(relock_symbol, 1 << 30));
+  for (int c = 0; c < 8; c++)
+    if (sb_per_ctx[c] != blocks) $fatal(1, "pf_tb: %s context %0d sent %0d of %0d blocks", test_name, c, sb_per_ctx[c], blocks);
+endtask
+
+task automatic test_foe_alpha_commit();
+  if (CONTEXTS < 8) $fatal(1, "pf_tb: %s needs eight contexts", test_name);
+  record_pass = 1'b1;
+  foe_alpha_pass(1'b0);
+  record_pass = 1'b0;
+  start_test();
+  compare_pass = 1'b1;
+  compare_skip = 0;
+  foe_alpha_pass(1'b1);
 endtask
 
 // MIXED-FORMAT ISOLATION
@@ -1614,6 +1808,8 @@ initial begin
     "update_delay_corner": cycle_budget = 20000;
     "commit_share_format_stalled": cycle_budget = 40000;
     "format_registers": cycle_budget = 5000;
+    "pilot_pair_wrap": cycle_budget = 60000;
+    "foe_alpha_commit": cycle_budget = 120000;
     "vector_run": cycle_budget = 1000000;
     "props_formats_soft_reset": cycle_budget = 40000;
     "settings_sweep": cycle_budget = 80000;
@@ -1676,6 +1872,8 @@ initial begin
     "egress_full_calendar_1": test_egress_full_calendar(1);
     "egress_full_calendar_8": test_egress_full_calendar(8);
     "egress_valid_fall": test_egress_valid_fall();
+    "pilot_pair_wrap": test_pilot_pair_wrap();
+    "foe_alpha_commit": test_foe_alpha_commit();
     default: $fatal(1, "pf_tb: unknown test %s", test_name);
   endcase
   pass();
