@@ -55,7 +55,7 @@ read_sdc $sdc
 # as placement will. Left to layout, those nets are timed unbuffered and the
 # setup report then shows fan-out, not logic depth.
 set_layout_estimate -figures {pin_trees 4}
-synthesize
+synthesize -stages $out_dir/stages
 
 # RESULTS
 file mkdir $out_dir

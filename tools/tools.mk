@@ -86,3 +86,129 @@ synth:
 synth-unit:
 	@test -n "$(UNIT)" || { echo "ERROR: give UNIT=MODULE" >&2; exit 1; }
 	@$(MAKE) --no-print-directory synth TOP=$(UNIT) PF_SYNTH_DIR=$(BUILD_DIR)/synth-$(UNIT)
+
+# LAYOUT
+# pnr-PIECE synthesizes one piece of the min build with the libraries above
+# and runs OpenROAD-flow-scripts on it under laypnr, with syn/config.mk and
+# syn/pf_engine.sdc. Everything lands in build/pnr/PIECE. A flow can take
+# 9 GB for 20,000 cells, so a run starts only with PF_PNR_FREE_GB free and
+# the pieces run one at a time.
+PF_PNR_BUILD   ?= min
+PF_PNR_DIR     ?= $(BUILD_DIR)/pnr
+PF_PNR_CORES   ?= 4
+PF_PNR_FREE_GB ?= 8
+PF_PNR_TIMEOUT ?= 5400
+PF_FLOW_HOME   ?= $(or $(FLOW_HOME),/opt/orfs/flow)
+PF_PNR_TARGETS := $(addprefix pnr-,$(PF_PNR_PIECES))
+.PHONY: $(PF_PNR_TARGETS)
+
+$(PF_PNR_TARGETS): pnr-%:
+	@free=$$(free -g | awk '/^Mem:/ { print $$7 }'); \
+	  [ "$$free" -ge $(PF_PNR_FREE_GB) ] || { echo "ERROR: $$free GB free, layout wants $(PF_PNR_FREE_GB)" >&2; exit 1; }
+	@rm -rf $(PF_PNR_DIR)/$* && mkdir -p $(PF_PNR_DIR)/$*/synth
+	$(GATESYN) tools/synth.tcl $* $(call PF_BUILD_F,$(PF_PNR_BUILD)) syn/pf_engine.sdc \
+	  $(PF_PNR_DIR)/$*/synth $(PF_PNR_CORES) $(PF_SYNTH_LIBS) > $(PF_PNR_DIR)/$*/synth/synth.log 2>&1 \
+	  || { tail -n 20 $(PF_PNR_DIR)/$*/synth/synth.log; exit 1; }
+	@echo "[pnr] $* $$(grep -o 'FLOW-040\] [0-9]* cells' $(PF_PNR_DIR)/$*/synth/synth.log)"
+	timeout $(PF_PNR_TIMEOUT) $(MAKE) --no-print-directory -f $(PF_FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(PF_PNR_DIR)/$*) \
+	  FLOW_HOME=$(PF_FLOW_HOME) OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PF_PNR_CORES) \
+	  PF_PIECE=$* PF_NETLIST=$(abspath $(PF_PNR_DIR)/$*/synth/$*.v) \
+	  > $(PF_PNR_DIR)/$*/flow.log 2>&1 \
+	  || { tail -n 30 $(PF_PNR_DIR)/$*/flow.log; echo "[pnr] $* FAILED (log $(PF_PNR_DIR)/$*/flow.log)"; exit 1; }
+	@echo "[pnr] $* done"
+
+# EQUIVALENCE
+# equiv-PIECE proves the routed netlist of pnr-PIECE equal to the RTL of the
+# same build. eqcheck refuses inputs in its working folder and paths through
+# links, so the reference, the netlist and the synthesis stages are copied
+# one folder below build/pnr/PIECE/equiv. Only exit 0 passes; an undecided
+# proof (exit 2) fails.
+PF_EQUIV_WALL_S ?= 1800
+PF_EQUIV_LIBS = $(shell printf "'%s', " $(PF_SYNTH_LIBS) | sed 's/, $$//')
+PF_EQUIV_TARGETS := $(addprefix equiv-,$(PF_PNR_PIECES))
+.PHONY: $(PF_EQUIV_TARGETS)
+
+$(PF_EQUIV_TARGETS): equiv-%:
+	@test -s $(PF_PNR_DIR)/$*/results/asap7/$*/base/6_final.v \
+	  || { echo "ERROR: no routed netlist of $*, run make pnr-$*" >&2; exit 1; }
+	@rm -rf $(PF_PNR_DIR)/$*/equiv && mkdir -p $(PF_PNR_DIR)/$*/equiv/in
+	$(GATESYN) ref --top $* $(addprefix --lib ,$(PF_SYNTH_LIBS)) \
+	  -o $(PF_PNR_DIR)/$*/equiv/in/ref.v --findings $(PF_PNR_DIR)/$*/equiv/in/findings.txt \
+	  +define+PF_ASAP7_MACROS -f $(call PF_BUILD_F,$(PF_PNR_BUILD)) > $(PF_PNR_DIR)/$*/equiv/ref.log 2>&1 \
+	  || { tail -n 20 $(PF_PNR_DIR)/$*/equiv/ref.log; exit 1; }
+	@cp $(PF_PNR_DIR)/$*/results/asap7/$*/base/6_final.v $(PF_PNR_DIR)/$*/equiv/in/net.v
+	@cp -r $(PF_PNR_DIR)/$*/synth/stages $(PF_PNR_DIR)/$*/equiv/in/stages
+	@{ echo "input_paths:"; \
+	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	   echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	   echo "verilog_design1_top: '$*'"; \
+	   echo "verilog_design2_top: '$*'"; \
+	   echo "liberty_files: [$(PF_EQUIV_LIBS)]"; \
+	   echo "mode: replace"; \
+	   echo "golden_x: free"; \
+	   echo "coarse_cells: true"; \
+	   echo "clock: ['clk_i']"; \
+	   echo "hints: ['in/stages']"; \
+	   echo "budget_wall_s: $(PF_EQUIV_WALL_S)"; \
+	   echo "report_json: 'report.json'"; \
+	   echo "log_file: 'equiv.log'"; } > $(PF_PNR_DIR)/$*/equiv/job.yaml
+	@status=0; (cd $(PF_PNR_DIR)/$*/equiv && eqcheck_path=$$(command -v $(EQCHECK)) && \
+	  $$eqcheck_path --config job.yaml > run.log 2>&1) || status=$$?; \
+	grep -h 'Verdict' $(PF_PNR_DIR)/$*/equiv/run.log | tail -n 1; \
+	if [ $$status -eq 0 ]; then echo "[pass] equiv-$*"; \
+	else tail -n 20 $(PF_PNR_DIR)/$*/equiv/run.log; echo "[fail] equiv-$* (exit $$status)"; exit 1; fi
+
+# GATE LEVEL
+# The synthesized min build (about 650,000 cells) runs in Poppy with the
+# platform's cell models, timing checks off. gate-test runs one top-level
+# test against the model, reset-check starts every register at X and fails
+# if a control output is still unknown after reset.
+PF_GATE_DIR     ?= $(BUILD_DIR)/gate
+PF_GATE_TEST    ?= share_4
+PF_GATE_NETLIST := $(PF_GATE_DIR)/synth/$(TOP).v
+PF_GATE_RENAMED := $(PF_GATE_DIR)/$(TOP)_netlist.v
+PF_CELL_DIR      = $(PF_FLOW_HOME)/platforms/asap7/verilog/stdcell
+PF_GATE_SOURCES  = $(shell grep -o '+define+[^ ]*' $(call PF_BUILD_F,$(PF_PNR_BUILD))) \
+  +define+PF_ASAP7_MACROS +incdir+rtl rtl/pf_pkg.sv rtl/pf_trig_pkg.sv \
+  $(wildcard rtl/asap7/*.sv) $(PF_GATE_RENAMED) dv/gate/pf_engine_shell.sv \
+  $(wildcard $(PF_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v) $(PF_CELL_DIR)/empty.v
+.PHONY: gate-synth gate-test reset-check
+
+gate-synth: $(PF_GATE_NETLIST)
+
+$(PF_GATE_NETLIST): $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/asap7/*.sv) syn/pf_engine.sdc tools/synth.tcl
+	@free=$$(free -g | awk '/^Mem:/ { print $$7 }'); \
+	  [ "$$free" -ge $(PF_PNR_FREE_GB) ] || { echo "ERROR: $$free GB free, synthesis wants $(PF_PNR_FREE_GB)" >&2; exit 1; }
+	@rm -rf $(PF_GATE_DIR)/synth && mkdir -p $(PF_GATE_DIR)/synth
+	$(GATESYN) tools/synth.tcl $(TOP) $(call PF_BUILD_F,$(PF_PNR_BUILD)) syn/pf_engine.sdc \
+	  $(PF_GATE_DIR)/synth $(PF_PNR_CORES) $(PF_SYNTH_LIBS) > $(PF_GATE_DIR)/synth.log 2>&1 \
+	  || { rm -f $@; tail -n 20 $(PF_GATE_DIR)/synth.log; exit 1; }
+
+# The netlist's top is renamed so that dv/gate/pf_engine_shell.sv can take
+# its place with the engine's parameters, which the testbench sets.
+$(PF_GATE_RENAMED): $(PF_GATE_NETLIST)
+	sed -E 's/^module $(TOP)\(/module $(TOP)_netlist(/' $< > $@
+	@grep -q '^module $(TOP)_netlist(' $@ || { rm -f $@; echo "ERROR: no module $(TOP) in $<" >&2; exit 1; }
+
+# NAME, TOP, SOURCES, PLUSARGS
+define pf_gate_run
+	@mkdir -p $(PF_GATE_DIR)/$(1)
+	@rm -f $(PF_GATE_DIR)/$(1)/result
+	@echo "[sim] $(1) on the netlist, seed $(SEED)"
+	@status=0; timeout $(PF_GATE_TIMEOUT) $(POPPY) sim -nospecify $(PF_GATE_SOURCES) $(3) \
+	  --top $(2) --seed $(SEED) +seed=$(SEED) $(4) > $(PF_GATE_DIR)/$(1)/run.log 2>&1 || status=$$?; \
+	if [ $$status -eq 0 ] && grep -qE '$(PF_PASS_REGEX)' $(PF_GATE_DIR)/$(1)/run.log; then \
+	  echo PASS > $(PF_GATE_DIR)/$(1)/result; echo "[pass] $(1)"; \
+	else \
+	  echo FAIL > $(PF_GATE_DIR)/$(1)/result; tail -n 30 $(PF_GATE_DIR)/$(1)/run.log; \
+	  echo "[fail] $(1) (exit $$status, log $(PF_GATE_DIR)/$(1)/run.log)"; exit 1; \
+	fi
+endef
+PF_GATE_TIMEOUT ?= 3600
+
+gate-test: $(PF_GATE_RENAMED)
+	$(call pf_gate_run,gate_$(PF_GATE_TEST),pf_tb,-f dv/tb/pf_tb.f $(PF_TB_MODEL),+test=$(PF_GATE_TEST) +name=gate_$(PF_GATE_TEST))
+
+reset-check: $(PF_GATE_RENAMED)
+	$(call pf_gate_run,reset_check,pf_reset_tb,dv/gate/pf_reset_tb.sv,)
