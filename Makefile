@@ -218,6 +218,32 @@ PF_ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
 
 elab: $(PF_ELAB_TARGETS)
 
+# LAYOUT
+# The engine is laid out piece by piece at the min build, each piece a unit or
+# a module of one that is small enough for the flow. For each piece in turn,
+# pnr-PIECE runs synthesis and the flow, and equiv-PIECE proves the routed
+# netlist equal to the RTL (both in tools/tools.mk). The pieces run one at a
+# time, because a flow can take 9 GB. pnr-report prints one row per piece and
+# fails on a missing or unreadable report and on any piece that misses. Not
+# run in CI.
+PF_PNR_PIECES ?= pf_sched pf_regs pf_ingress pf_ctx_store pf_demap pf_egress pf_pilot \
+  pf_ffe_lane pf_bps_dist pf_bps_argmin pf_rotate pf_cordic pf_adapt_cma
+.PHONY: pnr pnr-report equiv
+
+pnr:
+	+@status=0; for piece in $(PF_PNR_PIECES); do \
+	  $(MAKE) --no-print-directory pnr-$$piece equiv-$$piece || status=1; \
+	done; \
+	$(MAKE) --no-print-directory pnr-report || status=1; exit $$status
+
+pnr-report:
+	$(PYTHON) scripts/pnr_report.py $(BUILD_DIR)/pnr $(PF_PNR_PIECES)
+
+equiv:
+	+@status=0; for piece in $(PF_PNR_PIECES); do \
+	  $(MAKE) --no-print-directory equiv-$$piece || status=1; \
+	done; exit $$status
+
 include tools/tools.mk
 
 # FORMAL

@@ -9,8 +9,12 @@ set output_min [expr {0.05 * $clock_period}]
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
 
 # PORTS
+# A piece of the engine laid out alone may have no reset input.
+set reset_port [get_ports -quiet rst_ni]
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
-set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports rst_ni]]
+if {[llength $reset_port] > 0} {
+  set data_inputs [lsearch -inline -all -not -exact $data_inputs $reset_port]
+}
 set_input_delay -clock clk_i -max $input_max $data_inputs
 set_input_delay -clock clk_i -min $input_min $data_inputs
 set_output_delay -clock clk_i -max $output_max [all_outputs]
@@ -18,10 +22,12 @@ set_output_delay -clock clk_i -min $output_min [all_outputs]
 
 # RESET
 # False path before placement, because the reset net is not buffered until
-# then and its timing says nothing. Layout steps after placement set
-# PF_RESET_TIMED in the environment to time the reset release.
-set_input_delay -clock clk_i -max $input_max [get_ports rst_ni]
-set_input_delay -clock clk_i -min $input_min [get_ports rst_ni]
-if {![info exists ::env(PF_RESET_TIMED)]} {
-  set_false_path -from [get_ports rst_ni]
+# then and its timing says nothing. Layout takes the false path back once the
+# reset net is buffered (syn/pf_time_reset.tcl, before the clock tree).
+if {[llength $reset_port] > 0} {
+  set_input_delay -clock clk_i -max $input_max $reset_port
+  set_input_delay -clock clk_i -min $input_min $reset_port
+  if {![info exists ::env(PF_RESET_TIMED)]} {
+    set_false_path -from $reset_port
+  }
 }

@@ -1,0 +1,31 @@
+# One piece of the min build, named by PF_PIECE, from the netlist in
+# PF_NETLIST. The make target that runs the flow sets both.
+export PLATFORM        = asap7
+export DESIGN_NAME     = $(PF_PIECE)
+export DESIGN_NICKNAME = $(PF_PIECE)
+
+PF_SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+export SYNTH_NETLIST_FILES = $(PF_NETLIST)
+export SDC_FILE            = $(PF_SYN_DIR)pf_engine.sdc
+
+# MACROS
+export ADDITIONAL_LEFS = $(foreach ram,32x46 64x64 128x64,$(PLATFORM_DIR)/lef/fakeregfile_$(ram).lef)
+export ADDITIONAL_LIBS = $(foreach ram,32x46 64x64 128x64,$(PLATFORM_DIR)/lib/NLDM/fakeregfile_$(ram).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# CORNERS
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+export CORE_UTILIZATION ?= 45
+export PLACE_DENSITY    ?= 0.60
+export CORE_MARGIN      ?= 2
+
+# HOOKS
+export PRE_CTS_TCL           = $(PF_SYN_DIR)pf_time_reset.tcl
+export POST_FINAL_REPORT_TCL = $(PF_SYN_DIR)pf_signoff.tcl
