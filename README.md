@@ -75,6 +75,18 @@ coverage report, the planted faults and the formal proofs.
 - `make synth` synthesizes the default build for ASAP7 at the slow corner, and
   `make synth-unit UNIT=pf_foe` one unit alone with the same libraries and
   constraints.
+- `make pnr` lays out the min build piece by piece for ASAP7 with
+  OpenROAD-flow-scripts under the router, times each piece at the slow (WC)
+  and fast (BC) corners, proves each routed netlist equal to its RTL
+  (`make equiv`), and prints one row per piece (`make pnr-report`). A single
+  piece is `make pnr-pf_sched` and `make equiv-pf_sched`. The flow settings
+  are in `syn/config.mk` and the constraints in `syn/pf_engine.sdc`.
+- `make gate-test` runs `share_4` of the top-level testbench against the
+  model on the synthesized min build, and `make reset-check` starts that
+  netlist from unknown values and fails if a control output
+  (`s_axis_tready_o`, `m_axis_tvalid_o`, `m_axis_tdest_o`, `pready_o`,
+  `pslverr_o`, `irq_o`) is still unknown after reset.
+- None of the synthesis, layout and gate-level targets run in CI.
 
 The commands of the team's synthesis, layout, simulation and equivalence
 tools are kept in `tools/` (see `tools/README.rst`).
@@ -127,6 +139,61 @@ of the unit, so a path from a unit input is later than inside the engine.
 | `pf_bps` | -579 ps | from a port | 950,045 | 123,329 |
 | `pf_ffe` | -721 ps | from a port | 1,068,337 | 154,799 |
 
+### Layout
+
+The engine is about 2.85 million cells at the default build and 650,000 at
+the min build. The flow's run time and memory grow quickly with size and
+the machines are shared, so we lay out the min build in pieces of at most
+about 40,000 synthesized cells. The seven units below that
+size are laid out whole. The FFE, phase search, frequency estimator and
+adaptation are larger, so their largest modules are laid out alone, each
+with the parameters of its instances in the min build:
+
+- `pf_ffe_lane`, one of the eight FFE lanes.
+- `pf_bps_dist`, the test-phase distances of one polarization (two in the
+  phase search), and `pf_bps_argmin`, its best-phase search.
+- `pf_rotate` with its default parameters, the derotator of the frequency
+  estimator and the phase search (16 instances in each).
+- `pf_cordic`, the frequency estimator's angle.
+- `pf_adapt_cma`, the CMA ring error of one adapted symbol (eight in the
+  adaptation).
+
+Each piece is synthesized alone with the engine's SDC, so its ports carry
+40% of the period on input and output as in synthesis. The reset release is
+timed from the clock tree on, once the reset net is buffered. Slack is
+taken with extracted parasitics after routing. Every routed netlist is
+proved equal to its RTL by `make equiv-PIECE`.
+
+| piece | cells | area (um2) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | DRC | unrouted |
+|---|---|---|---|---|---|---|---|
+| `pf_sched` | 3,061 | 406 | 54% | 317 / 398 | 54 / 39 | 0 | 0 |
+| `pf_regs` | 3,277 | 459 | 53% | 169 / 318 | 57 / 38 | 0 | 0 |
+| `pf_ingress` | 20,407 | 2,891 | 50% | 131 / 308 | 31 / 35 | 0 | 0 |
+| `pf_ctx_store` | 41,639 | 8,116 | 55% | 572 / 1,206 | 46 / 6 | 0 | 0 |
+| `pf_demap` | 23,765 | 3,269 | 49% | 390 / 920 | 33 / 20 | 0 | 0 |
+| `pf_egress` | 15,291 | 2,222 | 49% | 95 / 281 | 23 / 23 | 0 | 0 |
+| `pf_pilot` | 28,767 | 4,251 | 51% | 398 / 932 | 50 / 20 | 0 | 0 |
+| `pf_ffe_lane` | 23,685 | 3,214 | 49% | 148 / 809 | 57 / 25 | 0 | 0 |
+| `pf_bps_dist` | 41,772 | 5,407 | 47% | 164 / 817 | 84 / 77 | 0 | 0 |
+| `pf_bps_argmin` | 520 | 58 | 59% | 240 / 850 | 62 / 28 | 0 | 0 |
+| `pf_rotate` | 2,268 | 288 | 49% | 703 / 1,072 | 42 / 57 | 0 | 0 |
+| `pf_cordic` | 2,900 | 418 | 48% | 182 / 821 | 73 / 39 | 0 | 0 |
+| `pf_adapt_cma` | 2,183 | 314 | 49% | 429 / 941 | 52 / 25 | 0 | 0 |
+
+All figures are from `make pnr` (`make pnr-report`). The cells are those of
+the routed design without fill and tap cells, so they include the buffers of
+the clock tree and of timing repair. `pf_ctx_store` also holds 27 register
+file macros. `make pnr` also prints each piece's synthesized size; the
+largest are 39,061 (`pf_bps_dist`), 24,196 (`pf_ctx_store`) and 23,723
+(`pf_pilot`). The flow's steps took at most 70 s per piece, in under 1 GB.
+
+| result | value | measured by |
+|---|---|---|
+| synthesis of the min build, ASAP7 slow corner | 650,269 cells, 101,715 um2, met by 48 ps by the synthesis estimate | `make gate-synth` |
+| `share_4` on the synthesized min build, against the model | pass, 600 beats checked | `make gate-test` |
+| control outputs from an unknown start, synthesized min build | known in all 65 checks, in reset and over 64 cycles after it | `make reset-check` |
+| routed netlists proved equal to the RTL | 13 of 13 pieces | `make equiv` (within `make pnr`) |
+
 ## Known issues
 
 - 425 MHz is not met. Each unit's worst path is in the table above. Inside
@@ -138,8 +205,8 @@ of the unit, so a path from a unit input is later than inside the engine.
   path (-478 ps) runs from the FFE output register into the frequency
   estimator's first product and its format-dependent rounding, which share
   one stage. The whole-engine figure was measured before the hunt table got
-  its reset, which adds flops but no logic depth. No timing has been run
-  after placement.
+  its reset, which adds flops but no logic depth. Timing after routing has
+  been run only on the pieces of the min build (see Layout).
 - Top-level tests that fail and stay in the suite as known failures, all
   bit-exact against the model, so the engine matches the specification and
   the misses are in the algorithm or its settings:
@@ -172,8 +239,20 @@ of the unit, so a path from a unit input is later than inside the engine.
 - The phase search builds its symbol delay from flops (about 27,000
   registers), because one delay line across the block put unbuffered address
   nets on all 34 RAM macros.
-- Layout (`make pnr`), the equivalence check of routed netlists and the
-  gate-level reset check from unknown state are not built.
+- Layout covers the min build only, and not all of it. Outside the modules
+  laid out alone, the logic of four units has not been laid out: most of
+  `pf_adapt` (about 167,000 of its 183,000 synthesized cells, the module
+  itself and its eight forward rotators), the frequency estimator's
+  squaring, averages and symbol delay, the phase search's windows, unwrap,
+  delay and decisions, and the FFE's descriptor line. This logic sits in the
+  units' own modules and cannot be cut further without changing the RTL.
+  `pf_bps_decide` is a module of its own but has no clock, so it stays with
+  its unit. No piece is timed in the engine's context, so paths between
+  units are timed only against the 40% port budgets.
+- At the fast corner, the platform's fast library has timing groups from A
+  to Y of the XOR2 and XNOR2 cells (x1 and x2) that the slow library, to
+  which the layout is linked, lacks. The timer drops them, so the fast
+  corner's hold figures do not cover those groups.
 - No cover points are declared, so the coverage report's cover-point figure
   is 0 of 0.
 - The formal proofs of the context store and of egress order are bounded
