@@ -109,7 +109,7 @@ $(PF_PNR_TARGETS): pnr-%:
 	$(GATESYN) tools/synth.tcl $* $(call PF_BUILD_F,$(PF_PNR_BUILD)) syn/pf_engine.sdc \
 	  $(PF_PNR_DIR)/$*/synth $(PF_PNR_CORES) $(PF_SYNTH_LIBS) > $(PF_PNR_DIR)/$*/synth/synth.log 2>&1 \
 	  || { tail -n 20 $(PF_PNR_DIR)/$*/synth/synth.log; exit 1; }
-	@echo "[pnr] $* $$(grep -o 'FLOW-040\] [0-9]* cells' $(PF_PNR_DIR)/$*/synth/synth.log)"
+	@echo "[pnr] $* synthesized, $$(grep -o 'FLOW-040\] [0-9]* cells' $(PF_PNR_DIR)/$*/synth/synth.log | grep -o '[0-9]* cells')"
 	timeout $(PF_PNR_TIMEOUT) $(MAKE) --no-print-directory -f $(PF_FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(PF_PNR_DIR)/$*) \
 	  FLOW_HOME=$(PF_FLOW_HOME) OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PF_PNR_CORES) \
