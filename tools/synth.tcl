@@ -46,6 +46,10 @@ set_reset_inputs rst_ni
 set options [list -top $top]
 foreach item $includes { lappend options -include $item }
 foreach item $defines { lappend options -define $item }
+# Parameters of the top, for a piece laid out alone with those of its instances
+if {[info exists ::env(PF_SYNTH_PARAMETERS)]} {
+  foreach item $::env(PF_SYNTH_PARAMETERS) { lappend options -parameter $item }
+}
 read_rtl {*}$options {*}$sources
 link_design $top
 read_sdc $sdc

@@ -102,18 +102,24 @@ PF_FLOW_HOME   ?= $(or $(FLOW_HOME),/opt/orfs/flow)
 PF_PNR_TARGETS := $(addprefix pnr-,$(PF_PNR_PIECES))
 .PHONY: $(PF_PNR_TARGETS)
 
+# A piece is its module unless PF_PIECE_MODULE_PIECE names another, and
+# PF_PIECE_PARAMS_PIECE gives that module's parameters.
+PF_PIECE_MODULE = $(or $(PF_PIECE_MODULE_$(1)),$(1))
+
 $(PF_PNR_TARGETS): pnr-%:
 	@free=$$(free -g | awk '/^Mem:/ { print $$7 }'); \
 	  [ "$$free" -ge $(PF_PNR_FREE_GB) ] || { echo "ERROR: $$free GB free, layout wants $(PF_PNR_FREE_GB)" >&2; exit 1; }
 	@rm -rf $(PF_PNR_DIR)/$* && mkdir -p $(PF_PNR_DIR)/$*/synth
-	$(GATESYN) tools/synth.tcl $* $(call PF_BUILD_F,$(PF_PNR_BUILD)) syn/pf_engine.sdc \
+	PF_SYNTH_PARAMETERS='$(PF_PIECE_PARAMS_$*)' $(GATESYN) tools/synth.tcl $(call PF_PIECE_MODULE,$*) \
+	  $(call PF_BUILD_F,$(PF_PNR_BUILD)) syn/pf_engine.sdc \
 	  $(PF_PNR_DIR)/$*/synth $(PF_PNR_CORES) $(PF_SYNTH_LIBS) > $(PF_PNR_DIR)/$*/synth/synth.log 2>&1 \
 	  || { tail -n 20 $(PF_PNR_DIR)/$*/synth/synth.log; exit 1; }
 	@echo "[pnr] $* synthesized, $$(grep -o 'FLOW-040\] [0-9]* cells' $(PF_PNR_DIR)/$*/synth/synth.log | grep -o '[0-9]* cells')"
 	timeout $(PF_PNR_TIMEOUT) $(MAKE) --no-print-directory -f $(PF_FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(PF_PNR_DIR)/$*) \
 	  FLOW_HOME=$(PF_FLOW_HOME) OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PF_PNR_CORES) \
-	  PF_PIECE=$* PF_NETLIST=$(abspath $(PF_PNR_DIR)/$*/synth/$*.v) \
+	  PF_PIECE=$* PF_MODULE=$(call PF_PIECE_MODULE,$*) \
+	  PF_NETLIST=$(abspath $(PF_PNR_DIR)/$*/synth/$(call PF_PIECE_MODULE,$*).v) \
 	  > $(PF_PNR_DIR)/$*/flow.log 2>&1 \
 	  || { tail -n 30 $(PF_PNR_DIR)/$*/flow.log; echo "[pnr] $* FAILED (log $(PF_PNR_DIR)/$*/flow.log)"; exit 1; }
 	@echo "[pnr] $* done"
@@ -133,7 +139,8 @@ $(PF_EQUIV_TARGETS): equiv-%:
 	@test -s $(PF_PNR_DIR)/$*/results/asap7/$*/base/6_final.v \
 	  || { echo "ERROR: no routed netlist of $*, run make pnr-$*" >&2; exit 1; }
 	@rm -rf $(PF_PNR_DIR)/$*/equiv && mkdir -p $(PF_PNR_DIR)/$*/equiv/in
-	$(GATESYN) ref --top $* $(addprefix --lib ,$(PF_SYNTH_LIBS)) \
+	$(GATESYN) ref --top $(call PF_PIECE_MODULE,$*) $(addprefix -G,$(PF_PIECE_PARAMS_$*)) \
+	  $(addprefix --lib ,$(PF_SYNTH_LIBS)) \
 	  -o $(PF_PNR_DIR)/$*/equiv/in/ref.v --findings $(PF_PNR_DIR)/$*/equiv/in/findings.txt \
 	  +define+PF_ASAP7_MACROS -f $(call PF_BUILD_F,$(PF_PNR_BUILD)) > $(PF_PNR_DIR)/$*/equiv/ref.log 2>&1 \
 	  || { tail -n 20 $(PF_PNR_DIR)/$*/equiv/ref.log; exit 1; }
@@ -142,8 +149,8 @@ $(PF_EQUIV_TARGETS): equiv-%:
 	@{ echo "input_paths:"; \
 	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	   echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
-	   echo "verilog_design1_top: '$*'"; \
-	   echo "verilog_design2_top: '$*'"; \
+	   echo "verilog_design1_top: '$(call PF_PIECE_MODULE,$*)'"; \
+	   echo "verilog_design2_top: '$(call PF_PIECE_MODULE,$*)'"; \
 	   echo "liberty_files: [$(PF_EQUIV_LIBS)]"; \
 	   echo "mode: replace"; \
 	   echo "golden_x: free"; \
