@@ -1,7 +1,7 @@
-# One piece of the min build, named by PF_PIECE, from the netlist in
-# PF_NETLIST. The make target that runs the flow sets both.
+# One piece of the min build, named PF_PIECE, with the top module PF_MODULE
+# and the netlist PF_NETLIST. The make target that runs the flow sets all three.
 export PLATFORM        = asap7
-export DESIGN_NAME     = $(PF_PIECE)
+export DESIGN_NAME     = $(PF_MODULE)
 export DESIGN_NICKNAME = $(PF_PIECE)
 
 PF_SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
