@@ -144,10 +144,10 @@ of the unit, so a path from a unit input is later than inside the engine.
 The engine is about 2.85 million cells at the default build and 650,000 at
 the min build. The flow's run time and memory grow quickly with size and
 the machines are shared, so we lay out the min build in pieces of at most
-about 40,000 synthesized cells. The seven units below that
-size are laid out whole. The FFE, phase search, frequency estimator and
-adaptation are larger, so their largest modules are laid out alone, each
-with the parameters of its instances in the min build:
+about 40,000 synthesized cells. The seven units below that size are laid
+out whole. The FFE, phase search, frequency estimator and adaptation are
+larger, so their largest modules are laid out alone, each with the
+parameters that its instances have in the elaborated min build:
 
 - `pf_ffe_lane`, one of the eight FFE lanes.
 - `pf_bps_dist`, the test-phase distances of one polarization (two in the
@@ -157,6 +157,11 @@ with the parameters of its instances in the min build:
 - `pf_cordic`, the frequency estimator's angle.
 - `pf_adapt_cma`, the CMA ring error of one adapted symbol (eight in the
   adaptation).
+- `pf_rotate_forward`, `pf_rotate` with `IN_W=15`, `OUT_W=12` and
+  `FORWARD=1`, the adaptation's forward rotator (eight).
+- `pf_foe_delay` and `pf_bps_delay`, `pf_delay_ram` as the frequency
+  estimator's symbol delay (384 bits, lag 16, in register file macros) and
+  as the phase search's (192 bits, lag 9, in flops, one per polarization).
 
 Each piece is synthesized alone with the engine's SDC, so its ports carry
 40% of the period on input and output as in synthesis. The reset release is
@@ -179,20 +184,25 @@ proved equal to its RTL by `make equiv-PIECE`.
 | `pf_rotate` | 2,268 | 288 | 49% | 703 / 1,072 | 42 / 57 | 0 | 0 |
 | `pf_cordic` | 2,900 | 418 | 48% | 182 / 821 | 73 / 39 | 0 | 0 |
 | `pf_adapt_cma` | 2,183 | 314 | 49% | 429 / 941 | 52 / 25 | 0 | 0 |
+| `pf_rotate_forward` | 2,599 | 331 | 49% | 582 / 1,062 | 39 / 60 | 0 | 0 |
+| `pf_foe_delay` | 1,787 | 1,060 | 52% | 1,037 / 1,110 | 8 / 32 | 0 | 0 |
+| `pf_bps_delay` | 12,188 | 1,798 | 49% | 1,127 / 1,265 | 37 / 38 | 0 | 0 |
 
 All figures are from `make pnr` (`make pnr-report`). The cells are those of
 the routed design without fill and tap cells, so they include the buffers of
 the clock tree and of timing repair. `pf_ctx_store` also holds 27 register
-file macros. `make pnr` also prints each piece's synthesized size; the
-largest are 39,061 (`pf_bps_dist`), 24,196 (`pf_ctx_store`) and 23,723
-(`pf_pilot`). The flow's steps took at most 70 s per piece, in under 1 GB.
+file macros and `pf_foe_delay` nine. `make pnr` also prints each piece's
+synthesized size; the largest are 39,061 (`pf_bps_dist`), 24,196
+(`pf_ctx_store`) and 23,723 (`pf_pilot`). The flow's steps took at most 70 s
+per piece, in under 1 GB, and `make pnr` took 21 minutes for all 16 pieces
+on a loaded 8-core machine.
 
 | result | value | measured by |
 |---|---|---|
 | synthesis of the min build, ASAP7 slow corner | 650,269 cells, 101,715 um2, met by 48 ps by the synthesis estimate | `make gate-synth` |
 | `share_4` on the synthesized min build, against the model | pass, 600 beats checked | `make gate-test` |
 | control outputs from an unknown start, synthesized min build | known in all 65 checks, in reset and over 64 cycles after it | `make reset-check` |
-| routed netlists proved equal to the RTL | 13 of 13 pieces | `make equiv` (within `make pnr`) |
+| routed netlists proved equal to the RTL | 16 of 16 pieces | `make equiv` (within `make pnr`) |
 
 ## Known issues
 
@@ -241,10 +251,10 @@ largest are 39,061 (`pf_bps_dist`), 24,196 (`pf_ctx_store`) and 23,723
   nets on all 34 RAM macros.
 - Layout covers the min build only, and not all of it. Outside the modules
   laid out alone, the logic of four units has not been laid out: most of
-  `pf_adapt` (about 167,000 of its 183,000 synthesized cells, the module
-  itself and its eight forward rotators), the frequency estimator's
-  squaring, averages and symbol delay, the phase search's windows, unwrap,
-  delay and decisions, and the FFE's descriptor line. This logic sits in the
+  `pf_adapt` (about 148,000 of its 183,000 synthesized cells, all in the
+  module itself), the frequency estimator's squaring, averages and angle
+  steps, the phase search's windows, unwrap and decisions, and the FFE's
+  descriptor line. This logic sits in the
   units' own modules and cannot be cut further without changing the RTL.
   `pf_bps_decide` is a module of its own but has no clock, so it stays with
   its unit. No piece is timed in the engine's context, so paths between
