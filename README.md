@@ -263,6 +263,8 @@ on a loaded 8-core machine.
   to Y of the XOR2 and XNOR2 cells (x1 and x2) that the slow library, to
   which the layout is linked, lacks. The timer drops them, so the fast
   corner's hold figures do not cover those groups.
+- The register file macros have a single library, so the fast corner times
+  them with the same figures as the slow corner.
 - No cover points are declared, so the coverage report's cover-point figure
   is 0 of 0.
 - The formal proofs of the context store and of egress order are bounded
