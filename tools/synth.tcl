@@ -46,6 +46,10 @@ set_reset_inputs rst_ni
 set options [list -top $top]
 foreach item $includes { lappend options -include $item }
 foreach item $defines { lappend options -define $item }
+# Parameters of the top, for a piece laid out alone with those of its instances
+if {[info exists ::env(PF_SYNTH_PARAMETERS)]} {
+  foreach item $::env(PF_SYNTH_PARAMETERS) { lappend options -parameter $item }
+}
 read_rtl {*}$options {*}$sources
 link_design $top
 read_sdc $sdc
@@ -55,7 +59,7 @@ read_sdc $sdc
 # as placement will. Left to layout, those nets are timed unbuffered and the
 # setup report then shows fan-out, not logic depth.
 set_layout_estimate -figures {pin_trees 4}
-synthesize
+synthesize -stages $out_dir/stages
 
 # RESULTS
 file mkdir $out_dir
