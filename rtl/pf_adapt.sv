@@ -25,7 +25,7 @@ module pf_adapt
   localparam int unsigned ST_COUNT = 1;
   localparam int unsigned ST_MODE = 2;
   localparam int unsigned ST_RADII = 2;
-  localparam int unsigned ST_ROTATED = 4;
+  localparam int unsigned ST_ROTATED = 5;
   localparam int unsigned ST_ERROR = 6;
   localparam int unsigned ST_SELECT = 7;
   localparam int unsigned ST_READ = 8;  // gradient bank
@@ -63,6 +63,7 @@ module pf_adapt
   localparam logic [RING_NUMBER_W-1:0] RING_MIDDLE = 10;
   localparam logic [RING_NUMBER_W-1:0] RING_OUTER = 18;
   localparam int unsigned LEVEL_SQ_W = 2 * LEVEL_W;
+  localparam int unsigned RING_LEVEL_W = LEVEL_W + RING_NUMBER_W;
   localparam int unsigned RING_PRODUCT_W = LEVEL_SQ_W + RING_NUMBER_W;
   localparam int unsigned RING_W = RING_PRODUCT_W - CMA_MAG_SHIFT;
 
@@ -172,33 +173,45 @@ module pf_adapt
   // RING RADII
   // In CMA mode every entry is the CMA radius, so the nearest-ring choice
   // has no effect and the same error unit serves both modes.
-  logic [LEVEL_SQ_W-1:0] level_sq_q;
+  // Each ring number times L is registered at the input, so that the only
+  // multiply, by L, follows a register. L*L from the input port missed the
+  // clock.
+  logic [RING_LEVEL_W-1:0] bpsk_level_q;
+  logic [RING_LEVEL_W-1:0] inner_level_q;
+  logic [RING_LEVEL_W-1:0] middle_level_q;
+  logic [RING_LEVEL_W-1:0] outer_level_q;
+  logic [LEVEL_W-1:0] block_level;
   ring_t [RINGS-1:0] radius_d;
   ring_t [RINGS-1:0] radius_q;
 
   always_ff @(posedge clk_i) begin
-    level_sq_q <= feed_desc_i.cfg.sym_level * feed_desc_i.cfg.sym_level;
+    bpsk_level_q   <= RING_LEVEL_W'(RING_BPSK) * RING_LEVEL_W'(feed_desc_i.cfg.sym_level);
+    inner_level_q  <= RING_LEVEL_W'(RING_INNER) * RING_LEVEL_W'(feed_desc_i.cfg.sym_level);
+    middle_level_q <= RING_LEVEL_W'(RING_MIDDLE) * RING_LEVEL_W'(feed_desc_i.cfg.sym_level);
+    outer_level_q  <= RING_LEVEL_W'(RING_OUTER) * RING_LEVEL_W'(feed_desc_i.cfg.sym_level);
   end
 
-  function automatic ring_t ring_radius(input logic [LEVEL_SQ_W-1:0] level_sq,
-                                        input logic [RING_NUMBER_W-1:0] ring);
+  assign block_level = stage_desc[ST_COUNT].cfg.sym_level;
+
+  function automatic ring_t ring_radius(input logic [RING_LEVEL_W-1:0] ring_level,
+                                        input logic [LEVEL_W-1:0] level);
     logic [RING_PRODUCT_W-1:0] scaled;
-    scaled = RING_PRODUCT_W'(ring) * RING_PRODUCT_W'(level_sq);
+    scaled = RING_PRODUCT_W'(ring_level) * RING_PRODUCT_W'(level);
     return RING_W'(scaled >> CMA_MAG_SHIFT);
   endfunction
 
   always_comb begin
     unique case (stage_desc[ST_COUNT].cfg.format)
-      FMT_BPSK: radius_d = {RINGS{ring_radius(level_sq_q, RING_BPSK)}};
-      FMT_QPSK: radius_d = {RINGS{ring_radius(level_sq_q, RING_INNER)}};
+      FMT_BPSK: radius_d = {RINGS{ring_radius(bpsk_level_q, block_level)}};
+      FMT_QPSK: radius_d = {RINGS{ring_radius(inner_level_q, block_level)}};
       FMT_8QAM: begin
-        radius_d = {RINGS{ring_radius(level_sq_q, RING_MIDDLE)}};
-        radius_d[0] = ring_radius(level_sq_q, RING_INNER);
+        radius_d = {RINGS{ring_radius(middle_level_q, block_level)}};
+        radius_d[0] = ring_radius(inner_level_q, block_level);
       end
       default: begin
-        radius_d[0] = ring_radius(level_sq_q, RING_INNER);
-        radius_d[1] = ring_radius(level_sq_q, RING_MIDDLE);
-        radius_d[2] = ring_radius(level_sq_q, RING_OUTER);
+        radius_d[0] = ring_radius(inner_level_q, block_level);
+        radius_d[1] = ring_radius(middle_level_q, block_level);
+        radius_d[2] = ring_radius(outer_level_q, block_level);
       end
     endcase
     if (!block_past_cma) begin
@@ -318,7 +331,10 @@ module pf_adapt
   end
 
   always_ff @(posedge clk_i) begin
-    err_dd_q <= {err_dd_q[ST_ERROR-1:ST_ROTATED+1], err_rotated};
+    err_dd_q[ST_ROTATED+1] <= err_rotated;
+    for (int st = ST_ROTATED + 2; st <= ST_ERROR; st++) begin
+      err_dd_q[st] <= err_dd_q[st-1];
+    end
   end
 
   assign err_dd = err_dd_q[ST_ERROR];
@@ -604,7 +620,8 @@ module pf_adapt
   `PF_STATIC_ASSERT(UpdateInTime, UPDATE_AT <= UPDATE_DEADLINE, "update leaves after the deadline")
   `PF_STATIC_ASSERT(DelayFits, WINDOW_DELAY < DELAY_DEPTH && LANE_DELAY < DELAY_DEPTH,
                     "delay lines too short")
-  `PF_STATIC_ASSERT(RotateAligned, ST_ROTATED == 1 + ROTATE_LAT, "rotator latency changed")
+  `PF_STATIC_ASSERT(RotateAligned, ST_ROTATED == 1 + ROTATE_LAT && ST_ERROR > ST_ROTATED,
+                    "rotator latency changed")
   `PF_STATIC_ASSERT(RingAligned, ST_ERROR == RING_LAT && ST_RADII == 2,
                     "ring error latency changed")
   `PF_STATIC_ASSERT(RingFits, RING_W >= RADIUS_W, "ring radius narrower than the CMA radius")

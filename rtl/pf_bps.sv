@@ -15,16 +15,17 @@ module pf_bps
   `include "pf_assert.svh"
 
   // Stage of each step, counted in cycles from the input
-  localparam int unsigned DIST_LAT = 3;
+  localparam int unsigned IN_AT = 1;  // input register
+  localparam int unsigned DIST_LAT = 5;  // from the input port
   localparam int unsigned WINDOW_AT = DIST_LAT;  // per-context window tail
   localparam int unsigned ARGMIN_AT = WINDOW_AT + 1;
   localparam int unsigned ARGMIN_LAT = 3;
   localparam int unsigned STEP_AT = ARGMIN_AT + ARGMIN_LAT;
   localparam int unsigned UNWRAP_AT = STEP_AT + 1;  // per-context unwrap loop
   localparam int unsigned INDEX_AT = UNWRAP_AT + 1;
-  localparam int unsigned ROTATE_AT = INDEX_AT + 1;
+  localparam int unsigned ROTATE_AT = INDEX_AT;  // the rotator registers its table lookup
   localparam int unsigned DECIDE_AT = ROTATE_AT + ROTATE_LAT;
-  localparam int unsigned SYM_LAG = ROTATE_AT - 1;  // write to read, the read adds one cycle
+  localparam int unsigned SYM_LAG = ROTATE_AT - IN_AT - 1;  // write to read, the read adds one cycle
 
   localparam int unsigned ERR_MAX = BPS_DIST_CAP * BPS_DIST_CAP;
   localparam int unsigned SUB_SUM_W = $clog2(SUB_LEN * 2 * ERR_MAX + 1);
@@ -52,6 +53,14 @@ module pf_bps
   );
 
   assign desc_o = stage_desc[LAT_BPS];
+
+  // INPUT REGISTER
+  // For the symbol delay. The distance units register the symbols with their multiples.
+  sym_block_t z_q;
+
+  always_ff @(posedge clk_i) begin
+    z_q <= z_i;
+  end
 
   // SUB-BLOCK SUMS
   sub_sum_t [POLS-1:0][SUBS-1:0][PHASES-1:0] sums;
@@ -176,7 +185,6 @@ module pf_bps
   end
 
   // PHASE INDEX
-  logic [LUT_W-1:0] mu_q[POLS][SUBS];
   phase_t [POLS-1:0][ADAPT_SYMS-1:0] theta_q;
   phase_t [ADAPT_SYMS-1:0] phi_line_q[INDEX_AT];
 
@@ -207,9 +215,6 @@ module pf_bps
 
   always_ff @(posedge clk_i) begin
     for (int unsigned p = 0; p < POLS; p++) begin
-      for (int unsigned j = 0; j < SUBS; j++) begin
-        mu_q[p][j] <= mu[p][j];
-      end
       for (int unsigned s = 0; s < ADAPT_SYMS; s++) begin
         theta_q[p][s] <= phi_line_q[INDEX_AT-1][s]
             + {mu[p][s*ADAPT_STRIDE/SUB_LEN], THETA_SHIFT'(0)};
@@ -230,8 +235,8 @@ module pf_bps
       ) u_delay (
           .clk_i (clk_i),
           .rst_ni(rst_ni),
-          .we_i  (stage_desc[0].valid),
-          .data_i(z_i[p][j*SUB_LEN+:SUB_LEN]),
+          .we_i  (stage_desc[IN_AT].valid),
+          .data_i(z_q[p][j*SUB_LEN+:SUB_LEN]),
           .data_o(z_late[p][j*SUB_LEN+:SUB_LEN])
       );
     end
@@ -245,12 +250,13 @@ module pf_bps
       pf_rotate #(
           .IN_W   (SYM_W),
           .OUT_W  (SYM_W),
-          .FORWARD(1'b0)
+          .FORWARD(1'b0),
+          .OFFSET (k % SUB_LEN)  // the lanes of a sub-block share an angle
       ) u_derot (
           .clk_i  (clk_i),
           .re_i   (z_late[p][k].re),
           .im_i   (z_late[p][k].im),
-          .index_i(mu_q[p][k/SUB_LEN]),
+          .index_i(mu[p][k/SUB_LEN]),
           .re_o   (s[p][k].re),
           .im_o   (s[p][k].im)
       );

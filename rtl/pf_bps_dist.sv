@@ -15,6 +15,10 @@ module pf_bps_dist
   `include "pf_assert.svh"
 
   localparam int unsigned PRODUCT_W = SYM_W + TRIG_W + 1;
+  localparam int unsigned PART_W = SYM_W + TRIG_W;  // one symbol part times one phasor part
+  localparam int unsigned ANGLES = PHASES / 2 + 1;  // test phase angles up to the sign
+  localparam int unsigned MULTIPLE_W = SYM_W + 3;  // up to 7 times a symbol part
+  localparam int unsigned DIGITS = TRIG_W / 4 + 1;  // radix-16 digits of a phasor part
   localparam int unsigned MAG_W = DEC_W + 1;
   localparam int unsigned ERR_CAP = BPS_DIST_CAP;
   localparam int unsigned CAPPED_W = $clog2(ERR_CAP + 1);
@@ -25,6 +29,8 @@ module pf_bps_dist
   `PF_STATIC_ASSERT(QuarterPhases, PHASES % 4 == 0, "half-turn phases map onto quarter-turn ones")
 
   typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [4:0] digit_t;  // -8 to 8
+  typedef digit_t [DIGITS-1:0] digits_t;
   localparam product_t ROUND_HALF = PRODUCT_W'(2 ** (TRIG_SHIFT - 1));
 
   typedef logic signed [MAG_W-1:0] mag_t;
@@ -54,6 +60,71 @@ module pf_bps_dist
     return TURN_PLUS;
   endfunction
 
+  // MULTIPLES
+  // The inputs are registered as z, 3z, 5z and 7z. Every product with a phasor part is then a
+  // sum of at most DIGITS shifted multiples, by the radix-16 digits of the constant, and no
+  // input bit drives every product. The plain products from one input register missed the
+  // clock on that fan-out.
+  typedef logic signed [MULTIPLE_W-1:0] multiple_t;
+  typedef struct packed {
+    multiple_t times7;
+    multiple_t times5;
+    multiple_t times3;
+    multiple_t times1;
+  } multiples_t;
+
+  typedef struct packed {
+    multiples_t im;
+    multiples_t re;
+  } cmultiples_t;
+
+  cmultiples_t [P-1:0] multiples_q;
+  pf_format_e [2:1] format_q;
+  logic [2:1][LEVEL_W-1:0] level_in_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned k = 0; k < P; k++) begin
+      multiples_q[k].re <= pf_multiples(z_i[k].re);
+      multiples_q[k].im <= pf_multiples(z_i[k].im);
+    end
+    format_q[1]   <= format_i;
+    level_in_q[1] <= level_i;
+    format_q[2]   <= format_q[1];
+    level_in_q[2] <= level_in_q[1];
+  end
+
+  // PRODUCTS
+  // Test phases b and PHASES - b turn by opposite angles, so they share their products
+  // with the phasor parts, and the sign of the sine is applied in the sum.
+  typedef logic signed [PART_W-1:0] part_t;
+  typedef struct packed {
+    part_t re_sin;
+    part_t im_sin;
+    part_t re_cos;
+    part_t im_cos;
+  } angle_products_t;
+
+  angle_products_t [P-1:0][ANGLES-1:0] product_q;
+
+  for (genvar a = 0; a < ANGLES; a++) begin : g_angle
+    localparam phasor_t PHASOR = phasor(LUT_W'(a * STEP));
+    localparam digits_t COS_DIGITS = pf_digits(int'(PHASOR.cosine));
+    localparam digits_t SIN_DIGITS = pf_digits(int'(PHASOR.sine));
+
+    `PF_STATIC_ASSERT(DigitsExact, pf_digits_value(COS_DIGITS
+                      ) == int'(PHASOR.cosine) && pf_digits_value(SIN_DIGITS) == int'(PHASOR.sine),
+                      "digits lose the phasor")
+
+    for (genvar k = 0; k < P; k++) begin : g_lane
+      always_ff @(posedge clk_i) begin
+        product_q[k][a].re_cos <= pf_times(multiples_q[k].re, COS_DIGITS);
+        product_q[k][a].im_cos <= pf_times(multiples_q[k].im, COS_DIGITS);
+        product_q[k][a].re_sin <= pf_times(multiples_q[k].re, SIN_DIGITS);
+        product_q[k][a].im_sin <= pf_times(multiples_q[k].im, SIN_DIGITS);
+      end
+    end
+  end
+
   // QUARTER-TURN ROTATIONS
   // The rounding constant sits inside each sum, and a negated part is rounded from its own
   // negated sum, because rounding half up does not commute with negation. Only the
@@ -62,12 +133,12 @@ module pf_bps_dist
   cplx_t [P-1:0][PHASES-1:0] negated;
 
   for (genvar b = 0; b < PHASES; b++) begin : g_rotor
-    localparam logic [LUT_W-1:0] INDEX = LUT_W'((int'(b) - int'(PHASES / 2)) * int'(STEP) + 1024);
-    localparam phasor_t PHASOR = phasor(INDEX);
+    localparam int unsigned ANGLE = (b < PHASES / 2) ? PHASES / 2 - b : b - PHASES / 2;
+    localparam bit BELOW = b < PHASES / 2;  // negative angle, negative sine
 
     for (genvar k = 0; k < P; k++) begin : g_lane
-      assign rotated[k][b] = pf_derot(z_i[k], PHASOR, 1'b0);
-      assign negated[k][b] = pf_derot(z_i[k], PHASOR, 1'b1);
+      assign rotated[k][b] = pf_derot(product_q[k][ANGLE], BELOW, 1'b0);
+      assign negated[k][b] = pf_derot(product_q[k][ANGLE], BELOW, 1'b1);
     end
   end
 
@@ -83,12 +154,12 @@ module pf_bps_dist
   logic im_zero_q;
 
   always_ff @(posedge clk_i) begin
-    level_q   <= MAG_W'(level_i);
-    level2_q  <= MAG_W'(level_i) <<< 1;
-    level3_q  <= MAG_W'(level_i) + (MAG_W'(level_i) <<< 1);
-    re_four_q <= (format_i == FMT_8QAM) || (format_i == FMT_16QAM);
-    im_four_q <= format_i == FMT_16QAM;
-    im_zero_q <= format_i == FMT_BPSK;
+    level_q   <= MAG_W'(level_in_q[2]);
+    level2_q  <= MAG_W'(level_in_q[2]) <<< 1;
+    level3_q  <= MAG_W'(level_in_q[2]) + (MAG_W'(level_in_q[2]) <<< 1);
+    re_four_q <= (format_q[2] == FMT_8QAM) || (format_q[2] == FMT_16QAM);
+    im_four_q <= format_q[2] == FMT_16QAM;
+    im_zero_q <= format_q[2] == FMT_BPSK;
   end
 
   // TEST VALUES
@@ -96,7 +167,7 @@ module pf_bps_dist
   cplx_t [P-1:0][PHASES-1:0] test_q;
   cerr_t [P-1:0][PHASES-1:0] err_q;
 
-  assign half = (format_i == FMT_BPSK) || (format_i == FMT_8QAM);
+  assign half = (format_q[2] == FMT_BPSK) || (format_q[2] == FMT_8QAM);
 
   for (genvar b = 0; b < PHASES; b++) begin : g_phase
     localparam int unsigned SOURCE = pf_half_source(b);
@@ -139,17 +210,87 @@ module pf_bps_dist
   end
 
   // FUNCTIONS
-  // derot(z), or each part of it rounded from the negated sum
-  function automatic cplx_t pf_derot(input cplx_t z, input phasor_t rotor, input logic negate);
+  function automatic multiples_t pf_multiples(input sym_t value);
+    multiples_t result;
+    result.times1 = MULTIPLE_W'(value);
+    result.times3 = MULTIPLE_W'(value) + (MULTIPLE_W'(value) <<< 1);
+    result.times5 = MULTIPLE_W'(value) + (MULTIPLE_W'(value) <<< 2);
+    result.times7 = (MULTIPLE_W'(value) <<< 3) - MULTIPLE_W'(value);
+    return result;
+  endfunction
+
+  // Radix-16 digits of a constant, each from -8 to 7, lowest first
+  function automatic digits_t pf_digits(input int value);
+    int rest;
+    int digit;
+    digits_t digits;
+    rest = value;
+    for (int k = 0; k < DIGITS; k++) begin
+      digit = rest & 15;
+      rest  = rest >>> 4;
+      if (digit >= 8) begin
+        digit = digit - 16;
+        rest  = rest + 1;
+      end
+      digits[k] = 5'(digit);
+    end
+    return digits;
+  endfunction
+
+  function automatic int pf_digits_value(input digits_t digits);
+    int value;
+    value = 0;
+    for (int k = 0; k < DIGITS; k++) begin
+      value = value + (int'(digits[k]) <<< (4 * k));
+    end
+    return value;
+  endfunction
+
+  // value * constant from the multiples of value and the digits of the constant
+  function automatic part_t pf_times(input multiples_t value, input digits_t digits);
+    part_t sum;
+    sum = '0;
+    for (int k = 0; k < DIGITS; k++) begin
+      digit_t digit;
+      part_t  term;
+      digit = digits[k];
+      unique case ((digit < 0) ? -digit : digit)
+        5'sd0:   term = '0;
+        5'sd1:   term = PART_W'(value.times1);
+        5'sd2:   term = PART_W'(value.times1) <<< 1;
+        5'sd3:   term = PART_W'(value.times3);
+        5'sd4:   term = PART_W'(value.times1) <<< 2;
+        5'sd5:   term = PART_W'(value.times5);
+        5'sd6:   term = PART_W'(value.times3) <<< 1;
+        5'sd7:   term = PART_W'(value.times7);
+        default: term = PART_W'(value.times1) <<< 3;
+      endcase
+      if (digit < 0) begin
+        sum = sum - (term <<< (4 * k));
+      end else begin
+        sum = sum + (term <<< (4 * k));
+      end
+    end
+    return sum;
+  endfunction
+
+  // derot(z), or each part of it rounded from the negated sum, from the products with the
+  // phasor of the angle's magnitude
+  function automatic cplx_t pf_derot(input angle_products_t z, input logic below,
+                                     input logic negate);
+    product_t re_sin;
+    product_t im_sin;
     product_t re;
     product_t im;
     cplx_t result;
+    re_sin = below ? -PRODUCT_W'(z.re_sin) : PRODUCT_W'(z.re_sin);
+    im_sin = below ? -PRODUCT_W'(z.im_sin) : PRODUCT_W'(z.im_sin);
     if (negate) begin
-      re = ROUND_HALF - PRODUCT_W'(z.re * rotor.cosine) - PRODUCT_W'(z.im * rotor.sine);
-      im = ROUND_HALF - PRODUCT_W'(z.im * rotor.cosine) + PRODUCT_W'(z.re * rotor.sine);
+      re = ROUND_HALF - PRODUCT_W'(z.re_cos) - im_sin;
+      im = ROUND_HALF - PRODUCT_W'(z.im_cos) + re_sin;
     end else begin
-      re = ROUND_HALF + PRODUCT_W'(z.re * rotor.cosine) + PRODUCT_W'(z.im * rotor.sine);
-      im = ROUND_HALF + PRODUCT_W'(z.im * rotor.cosine) - PRODUCT_W'(z.re * rotor.sine);
+      re = ROUND_HALF + PRODUCT_W'(z.re_cos) + im_sin;
+      im = ROUND_HALF + PRODUCT_W'(z.im_cos) - re_sin;
     end
     result.re = pf_shift_sat(re);
     result.im = pf_shift_sat(im);

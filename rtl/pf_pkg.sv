@@ -197,8 +197,8 @@ package pf_pkg;
   localparam int unsigned LAT_INGRESS = 2;  // pop request to block data
   localparam int unsigned LAT_STORE = 4;  // issue to FFE input
   localparam int unsigned LAT_FFE = 6;
-  localparam int unsigned LAT_FOE = 20;
-  localparam int unsigned LAT_BPS = 14;
+  localparam int unsigned LAT_FOE = 21;
+  localparam int unsigned LAT_BPS = 16;
   localparam int unsigned LAT_PILOT = 3;
   localparam int unsigned LAT_DEMAP = 4;
   localparam int unsigned AT_FFE = LAT_STORE;
@@ -209,7 +209,7 @@ package pf_pkg;
   localparam int unsigned AT_EGRESS = AT_DEMAP + LAT_DEMAP;  // queue write cycle
   localparam int unsigned EGRESS_OWN_DELAY = AT_EGRESS + 1;  // L
   localparam int unsigned UPDATE_DEADLINE = 60;  // latest update write after t0
-  localparam int unsigned ROTATE_LAT = 3;  // pf_rotate
+  localparam int unsigned ROTATE_LAT = 4;  // pf_rotate
 
   // Active configuration of one context, snapshot carried by every block
   typedef struct packed {
