@@ -45,10 +45,21 @@ module pf_demap
 
   assign desc_o = desc_at[LAT_DEMAP];
 
-  // STAGE 1: METRICS
+  // STAGE 1: INPUT REGISTER
+  sym_block_t w_1_q;
   logic [P-1:0] mask_1_q;
   logic lock_1_q;
-  lane_metrics_t [P-1:0] metric_1_q;
+
+  always_ff @(posedge clk_i) begin
+    w_1_q <= w_i;
+    mask_1_q <= pilot_mask_i;
+    lock_1_q <= lock_i;
+  end
+
+  // STAGE 2: METRICS
+  logic [P-1:0] mask_2_q;
+  logic lock_2_q;
+  lane_metrics_t [P-1:0] metric_2_q;
 
   function automatic metric_t inner_metric(input sym_t x, input logic [LEVEL_W-1:0] level);
     metric_t value;
@@ -73,35 +84,35 @@ module pf_demap
     for (int lane = 0; lane < P; lane++) begin
       for (int pol = 0; pol < POLS; pol++) begin
         for (int bit_index = 0; bit_index < BITS_MAX; bit_index++) begin
-          metric_1_q[lane][pol][bit_index] <= '0;
+          metric_2_q[lane][pol][bit_index] <= '0;
         end
-        unique case (desc_i.cfg.format)
+        unique case (desc_at[1].cfg.format)
           FMT_BPSK: begin
-            metric_1_q[lane][pol][0] <= METRIC_W'(w_i[pol][lane].re);
+            metric_2_q[lane][pol][0] <= METRIC_W'(w_1_q[pol][lane].re);
           end
           FMT_QPSK: begin
-            metric_1_q[lane][pol][0] <= METRIC_W'(w_i[pol][lane].re);
-            metric_1_q[lane][pol][1] <= METRIC_W'(w_i[pol][lane].im);
+            metric_2_q[lane][pol][0] <= METRIC_W'(w_1_q[pol][lane].re);
+            metric_2_q[lane][pol][1] <= METRIC_W'(w_1_q[pol][lane].im);
           end
           FMT_8QAM: begin
-            metric_1_q[lane][pol][0] <= inner_metric(w_i[pol][lane].re, desc_i.cfg.sym_level);
-            metric_1_q[lane][pol][1] <= outer_metric(w_i[pol][lane].re, desc_i.cfg.sym_level);
-            metric_1_q[lane][pol][2] <= METRIC_W'(w_i[pol][lane].im);
+            metric_2_q[lane][pol][0] <= inner_metric(w_1_q[pol][lane].re, desc_at[1].cfg.sym_level);
+            metric_2_q[lane][pol][1] <= outer_metric(w_1_q[pol][lane].re, desc_at[1].cfg.sym_level);
+            metric_2_q[lane][pol][2] <= METRIC_W'(w_1_q[pol][lane].im);
           end
           default: begin
-            metric_1_q[lane][pol][0] <= inner_metric(w_i[pol][lane].re, desc_i.cfg.sym_level);
-            metric_1_q[lane][pol][1] <= outer_metric(w_i[pol][lane].re, desc_i.cfg.sym_level);
-            metric_1_q[lane][pol][2] <= inner_metric(w_i[pol][lane].im, desc_i.cfg.sym_level);
-            metric_1_q[lane][pol][3] <= outer_metric(w_i[pol][lane].im, desc_i.cfg.sym_level);
+            metric_2_q[lane][pol][0] <= inner_metric(w_1_q[pol][lane].re, desc_at[1].cfg.sym_level);
+            metric_2_q[lane][pol][1] <= outer_metric(w_1_q[pol][lane].re, desc_at[1].cfg.sym_level);
+            metric_2_q[lane][pol][2] <= inner_metric(w_1_q[pol][lane].im, desc_at[1].cfg.sym_level);
+            metric_2_q[lane][pol][3] <= outer_metric(w_1_q[pol][lane].im, desc_at[1].cfg.sym_level);
           end
         endcase
       end
     end
-    mask_1_q <= pilot_mask_i;
-    lock_1_q <= lock_i;
+    mask_2_q <= mask_1_q;
+    lock_2_q <= lock_1_q;
   end
 
-  // STAGE 2: SCALING AND COUNT
+  // STAGE 3: SCALING AND COUNT
   function automatic int unsigned format_bits(input pf_format_e format);
     unique case (format)
       FMT_BPSK: return 1;
@@ -111,27 +122,30 @@ module pf_demap
     endcase
   endfunction
 
-  logic [P-1:0] mask_2_q;
-  logic lock_2_q;
-  lane_scaled_t [P-1:0] scaled_2_q;
-  logic [LLR_COUNT_W-1:0] count_2_q;
+  logic [P-1:0] mask_3_q;
+  logic lock_3_q;
+  lane_scaled_t [P-1:0] scaled_3_q;
+  logic [LLR_COUNT_W-1:0] count_3_q;
 
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < P; lane++) begin
       for (int pol = 0; pol < POLS; pol++) begin
         for (int bit_index = 0; bit_index < BITS_MAX; bit_index++) begin
-          scaled_2_q[lane][pol][bit_index] <= SCALED_W'(metric_1_q[lane][pol][bit_index]) *
-              SCALED_W'({1'b0, desc_at[1].cfg.llr_scale});
+          scaled_3_q[lane][pol][bit_index] <= SCALED_W'(metric_2_q[lane][pol][bit_index]) *
+              SCALED_W'({1'b0, desc_at[2].cfg.llr_scale});
         end
       end
     end
-    mask_2_q <= mask_1_q;
-    lock_2_q <= lock_1_q;
-    count_2_q <= LLR_COUNT_W'((int'(P) - $countones(mask_1_q)) * POLS *
-        format_bits(desc_at[1].cfg.format));
+    mask_3_q <= mask_2_q;
+    lock_3_q <= lock_2_q;
+    count_3_q <= LLR_COUNT_W'((int'(P) - $countones(
+        mask_2_q
+    )) * POLS * format_bits(
+        desc_at[2].cfg.format
+    ));
   end
 
-  // STAGE 3: CODES AND PACKING
+  // STAGE 4: CODES AND PACKING
   function automatic code_t llr_code(input scaled_t value, input logic width4);
     scaled_t level;
     level = value >>> LLR_SHIFT;
@@ -156,7 +170,7 @@ module pf_demap
       for (int pol = 0; pol < POLS; pol++) begin
         for (int bit_index = 0; bit_index < BITS_MAX; bit_index++) begin
           lane_codes[lane][pol*BITS_MAX+bit_index] =
-              llr_code(scaled_2_q[lane][pol][bit_index], desc_at[2].cfg.llr_width4);
+              llr_code(scaled_3_q[lane][pol][bit_index], desc_at[3].cfg.llr_width4);
         end
       end
     end
@@ -167,7 +181,7 @@ module pf_demap
   always_comb begin
     pilots_before[0] = '0;
     for (int lane = 1; lane < P; lane++) begin
-      pilots_before[lane] = pilots_before[lane-1] + {1'b0, mask_2_q[lane-1]};
+      pilots_before[lane] = pilots_before[lane-1] + {1'b0, mask_3_q[lane-1]};
     end
 
     for (int slot = 0; slot < P; slot++) begin
@@ -175,7 +189,7 @@ module pf_demap
       slot_valid[slot] = 1'b0;
       for (int skip = 0; skip <= PILOTS_MAX; skip++) begin
         if (slot + skip < P) begin
-          if (!mask_2_q[slot+skip] && (int'(pilots_before[slot+skip]) == skip)) begin
+          if (!mask_3_q[slot+skip] && (int'(pilots_before[slot+skip]) == skip)) begin
             slot_codes[slot] = lane_codes[slot+skip];
             slot_valid[slot] = 1'b1;
           end
@@ -189,7 +203,7 @@ module pf_demap
     for (int slot = 0; slot < P; slot++) begin
       for (int pol = 0; pol < POLS; pol++) begin
         for (int bit_index = 0; bit_index < BITS_MAX; bit_index++) begin
-          unique case (desc_at[2].cfg.format)
+          unique case (desc_at[3].cfg.format)
             FMT_BPSK: begin
               if (bit_index < 1 && slot_valid[slot]) begin
                 fields[slot*POLS*1+pol*1+bit_index] = slot_codes[slot][pol*BITS_MAX+bit_index];
@@ -216,21 +230,21 @@ module pf_demap
     end
   end
 
-  logic [OUT_DATA_W-1:0] llr_3_q;
-  logic [LLR_COUNT_W-1:0] count_3_q;
-  logic lock_3_q;
+  logic [OUT_DATA_W-1:0] llr_4_q;
+  logic [LLR_COUNT_W-1:0] count_4_q;
+  logic lock_4_q;
 
   always_ff @(posedge clk_i) begin
-    llr_3_q   <= fields;
-    count_3_q <= count_2_q;
-    lock_3_q  <= lock_2_q;
+    llr_4_q   <= fields;
+    count_4_q <= count_3_q;
+    lock_4_q  <= lock_3_q;
   end
 
-  // STAGE 4: OUTPUT
+  // STAGE 5: OUTPUT
   always_ff @(posedge clk_i) begin
-    llr_o   <= llr_3_q;
-    count_o <= count_3_q;
-    lock_o  <= lock_3_q;
+    llr_o   <= llr_4_q;
+    count_o <= count_4_q;
+    lock_o  <= lock_4_q;
   end
 
   // ASSERTIONS
