@@ -31,7 +31,8 @@ module pf_pilot
   localparam int unsigned BAD_W = $clog2(LOSS_FRAMES);
 
   `PF_STATIC_ASSERT(PeriodAboveBlock, PERIOD_MIN > P, "a block must hold at most one pilot pair")
-  `PF_STATIC_ASSERT(HitsPowerOfTwo, LOCK_HITS == 2 ** $clog2(LOCK_HITS), "the hunt length is a shift")
+  `PF_STATIC_ASSERT(HitsPowerOfTwo, LOCK_HITS == 2 ** $clog2(LOCK_HITS),
+                    "the hunt length is a shift")
 
   typedef logic [1:0] quad_t;
   typedef logic [PERIOD_W-1:0] position_t;
@@ -107,6 +108,13 @@ module pf_pilot
 
   assign desc_o = desc_at[LAT_PILOT];
 
+  // INPUT REGISTER
+  sym_block_t s_in_q;
+
+  always_ff @(posedge clk_i) begin
+    s_in_q <= s_i;
+  end
+
   // STAGE 1: FRAME POSITIONS AND HIT RUNS
   // The frame counters and the hunt table are read and written in this
   // stage only, so blocks of one context may follow back to back.
@@ -127,16 +135,16 @@ module pf_pilot
   position_t [P:0] position_in;
 
   always_comb begin
-    period_in = desc_i.cfg.pilot_period;
-    pilots_in = (period_in != '0);
-    start_read = TIME_W'(HISTORY) - TIME_W'(period_in);
+    period_in   = desc_at[1].cfg.pilot_period;
+    pilots_in   = (period_in != '0);
+    start_read  = TIME_W'(HISTORY) - TIME_W'(period_in);
     read_offset = start_read[LANE_W-1:0];
-    if (desc_i.restart) begin
+    if (desc_at[1].restart) begin
       frame.count = '0;
       frame.write_row = '0;
       frame.read_row = start_read[TIME_W-1:LANE_W];
     end else begin
-      frame = frame_q[desc_i.ctx];
+      frame = frame_q[desc_at[1].ctx];
     end
 
     // Lane positions, lane P being lane 0 of the next block
@@ -148,12 +156,14 @@ module pf_pilot
     end
 
     // Hit runs, from the entries one period ago
-    window = {table_q[desc_i.ctx][frame.read_row+1'b1], table_q[desc_i.ctx][frame.read_row]};
+    window = {
+      table_q[desc_at[1].ctx][frame.read_row+1'b1], table_q[desc_at[1].ctx][frame.read_row]
+    };
     seen = window[read_offset+:P];
     for (int lane = 0; lane < P; lane++) begin
       logic hit;
       for (int pol = 0; pol < POLS; pol++) begin
-        quad_in[lane][pol] = sector(s_i[pol][lane], desc_i.cfg.format);
+        quad_in[lane][pol] = sector(s_in_q[pol][lane], desc_at[1].cfg.format);
       end
       hit = (seen[lane].quad_x == quad_in[lane][0]) && (seen[lane].quad_y == quad_in[lane][1]);
       written[lane].quad_x = quad_in[lane][0];
@@ -176,8 +186,8 @@ module pf_pilot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       frame_q <= '0;
-    end else if (desc_i.valid) begin
-      frame_q[desc_i.ctx] <= frame_next;
+    end else if (desc_at[1].valid) begin
+      frame_q[desc_at[1].ctx] <= frame_next;
     end
   end
 
@@ -192,8 +202,8 @@ module pf_pilot
           table_q[c][row] <= '0;
         end
       end
-    end else if (desc_i.valid && pilots_in) begin
-      table_q[desc_i.ctx][frame.write_row] <= written;
+    end else if (desc_at[1].valid && pilots_in) begin
+      table_q[desc_at[1].ctx][frame.write_row] <= written;
     end
   end
 
@@ -203,7 +213,7 @@ module pf_pilot
   position_t [P:0] position_1_q;
 
   always_ff @(posedge clk_i) begin
-    sym_1_q <= s_i;
+    sym_1_q <= s_in_q;
     quad_1_q <= quad_in;
     run_full_1_q <= run_full;
     position_1_q <= position_in;
@@ -239,10 +249,10 @@ module pf_pilot
   logic slipped;
 
   always_comb begin
-    period = desc_at[1].cfg.pilot_period;
+    period = desc_at[2].cfg.pilot_period;
     pilots_on = (period != '0);
-    current = state_q[desc_at[1].ctx];
-    if (desc_at[1].restart) begin
+    current = state_q[desc_at[2].ctx];
+    if (desc_at[2].restart) begin
       current = LOCK_INIT;
       current.hunt_left = hunt_length(period);
     end
@@ -402,8 +412,8 @@ module pf_pilot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= '0;
-    end else if (desc_at[1].valid) begin
-      state_q[desc_at[1].ctx] <= next;
+    end else if (desc_at[2].valid) begin
+      state_q[desc_at[2].ctx] <= next;
     end
   end
 
@@ -472,10 +482,10 @@ module pf_pilot
       lock_acquired_o <= '0;
       lock_lost_o <= '0;
       slip_o <= '0;
-      if (desc_at[1].valid) begin
-        lock_acquired_o[desc_at[1].ctx] <= acquired;
-        lock_lost_o[desc_at[1].ctx] <= lost;
-        slip_o[desc_at[1].ctx] <= slipped;
+      if (desc_at[2].valid) begin
+        lock_acquired_o[desc_at[2].ctx] <= acquired;
+        lock_lost_o[desc_at[2].ctx] <= lost;
+        slip_o[desc_at[2].ctx] <= slipped;
       end
     end
   end
@@ -488,9 +498,9 @@ module pf_pilot
   end
 
   // ASSERTIONS
-  `PF_ASSERT(OnePilotPair, desc_at[1].valid |-> ($countones(at_first) <= 1 && $countones(at_second)
+  `PF_ASSERT(OnePilotPair, desc_at[2].valid |-> ($countones(at_first) <= 1 && $countones(at_second)
                            <= 1))
-  `PF_ASSERT(HuntOnlyWithPilots, (desc_at[1].valid && !pilots_on) |-> (next.state == LOCK_HUNT))
-    `PF_ASSERT_KNOWN(StateKnown, state_q)
+  `PF_ASSERT(HuntOnlyWithPilots, (desc_at[2].valid && !pilots_on) |-> (next.state == LOCK_HUNT))
+  `PF_ASSERT_KNOWN(StateKnown, state_q)
 
 endmodule

@@ -199,7 +199,7 @@ package pf_pkg;
   localparam int unsigned LAT_FFE = 6;
   localparam int unsigned LAT_FOE = 21;
   localparam int unsigned LAT_BPS = 16;
-  localparam int unsigned LAT_PILOT = 3;
+  localparam int unsigned LAT_PILOT = 4;
   localparam int unsigned LAT_DEMAP = 5;
   localparam int unsigned AT_FFE = LAT_STORE;
   localparam int unsigned AT_FOE = AT_FFE + LAT_FFE;
