@@ -14,21 +14,39 @@ module pf_ffe
     output sym_block_t y_o
 );
 
+  // INPUT REGISTER
+  logic       valid_q;
+  ext_block_t ext_q;
+  taps_t      taps_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+    end else begin
+      valid_q <= desc_i.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ext_q  <= ext_i;
+    taps_q <= taps_i;
+  end
+
   // LANES
   for (genvar k = 0; k < P; k++) begin : g_lane
     csample_t [POLS-1:0][TAPS-1:0] window;
     cplx_t    [POLS-1:0]           y;
 
     for (genvar i = 0; i < POLS; i++) begin : g_pol
-      assign window[i] = ext_i[i][2*k+TAP_OFFSET+:TAPS];
+      assign window[i] = ext_q[i][2*k+TAP_OFFSET+:TAPS];
     end
 
     pf_ffe_lane u_lane (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
-        .valid_i (desc_i.valid),
+        .valid_i (valid_q),
         .window_i(window),
-        .taps_i  (taps_i),
+        .taps_i  (taps_q),
         .y_o     (y)
     );
 

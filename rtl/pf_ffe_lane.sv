@@ -10,20 +10,20 @@ module pf_ffe_lane
     input  logic                          valid_i,   // checks only
     input  csample_t [POLS-1:0][TAPS-1:0] window_i,  // x_i[2k + off + t]
     input  taps_t                         taps_i,
-    output cplx_t    [POLS-1:0]           y_o        // LAT_FFE cycles after window_i
+    output cplx_t    [POLS-1:0]           y_o        // LAT_FFE - 1 cycles after window_i
 );
 
   localparam int unsigned ProdW = TAP_W + SAMPLE_W;
   localparam int unsigned TermW = ProdW + 2;  // four products
   localparam int unsigned AccW = FFE_ACC_W;
   localparam int unsigned ShiftedW = AccW - FFE_SHIFT;
-  localparam int unsigned PadStages = LAT_FFE - 3;
+  localparam int unsigned PadStages = LAT_FFE - 4;  // after the input register of pf_ffe
   localparam sym_t SymMax = {1'b0, {(SYM_W - 1) {1'b1}}};
   localparam sym_t SymMin = {1'b1, {(SYM_W - 1) {1'b0}}};
   localparam logic signed [AccW-1:0] RoundHalf = AccW'(1) << (FFE_SHIFT - 1);
 
   `PF_STATIC_ASSERT(g_acc_fits, TermW + $clog2(TAPS + 1) < AccW, "FFE_ACC_W too narrow")
-  `PF_STATIC_ASSERT(g_latency, LAT_FFE >= 4, "three logic stages and at least one pad")
+  `PF_STATIC_ASSERT(g_latency, LAT_FFE >= 5, "input register, three logic stages and a pad")
 
   typedef struct packed {
     logic signed [TermW-1:0] im;
@@ -105,7 +105,7 @@ module pf_ffe_lane
     end
   end
 
-  // Padding to LAT_FFE
+  // Padding to LAT_FFE less the input register
   always_ff @(posedge clk_i) begin
     y_q[0] <= y_d;
     for (int s = 1; s <= PadStages; s++) begin
