@@ -68,6 +68,11 @@ Pipeline timing
 The cycle budgets are the ``LAT_*`` constants of ``pf_pkg``. Each unit meets
 its budget exactly, padding with registers where it is faster.
 
+Every unit is laid out alone, and the constraints leave 60% of the period
+between a unit's input port and its first register. The FFE, the phase
+search, the pilot unit and the demapper therefore register their inputs
+first, the phase search with at most one add in front.
+
 .. list-table::
    :header-rows: 1
 
@@ -87,16 +92,16 @@ its budget exactly, padding with registers where it is faster.
      - 10
      - descriptor, FFE outputs
    * - BPS input (``AT_BPS``)
-     - 30
+     - 31
      - descriptor, FOE outputs, lane phases
    * - pilot input (``AT_PILOT``)
-     - 44
+     - 47
      - descriptor, BPS outputs, adaptation feed
    * - demapper input (``AT_DEMAP``)
-     - 47
+     - 51
      - descriptor, streams, pilot mask, lock
    * - egress queue write (``AT_EGRESS``)
-     - 51
+     - 56
      - descriptor, LLR fields, count, lock
    * - tap update written (``UPDATE_DEADLINE``)
      - at most 60
@@ -250,6 +255,17 @@ does not commute with negation. The rounding constant sits inside every sum,
 so the stage holds one carry-propagate add, a saturation and the format
 select.
 
+The products with the constant phasors take two stages before that sum.
+Every symbol part is registered at the unit's input together with its
+multiples ``3z``, ``5z`` and ``7z``, each one add from the port. A product
+with a phasor part is then a sum of at most four shifted multiples, chosen
+by the radix-16 digits of the constant (each from -8 to 7), and it is
+registered. Test phases ``b`` and ``PHASES - b`` turn by opposite angles, so
+the ``PHASES/2 + 1`` angle magnitudes give every product, and the sign of
+the sine is applied in the sum. With the plain products of one input
+register, each symbol bit drove every multiplier of its lane and the stage
+missed the clock by 488 ps (``make synth-unit UNIT=pf_bps``).
+
 The distance stage does not form the decision. The decision has the sign of
 the value, so ``|x - d(x)|`` equals ``||x| - m|``, where ``m`` is ``L``,
 ``3L`` (four-level axes above ``2L``) or 0 (the imaginary part of DP-BPSK).
@@ -265,6 +281,37 @@ about 27,000 registers in the default build. One line across the block maps
 to RAM macros, and its address nets then reach all 34 of them unbuffered.
 Separate pointers per line do not help, because synthesis merges the
 identical pointer registers.
+
+The window tail and the unwrap each close in one stage, so they need no
+forwarding. The phase index drives the rotator's table lookup directly,
+without a register of its own.
+
+The derotation uses ``pf_rotate``, which the frequency estimator and the
+adaptation engine share. It takes ``ROTATE_LAT`` = 4 cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - 1
+     - phasor table lookup
+   * - 2
+     - products, each split at the middle of the phasor component into a
+       low half (6 bits, unsigned) and a high half
+   * - 3
+     - the four halves of each output part and the rounding half summed
+   * - 4
+     - shift by ``TRIG_SHIFT`` and saturation
+
+A whole product in one stage missed the clock by up to 114 ps
+(``make synth-unit UNIT=pf_adapt``). The halves give the same sum, so the
+result is unchanged. Each product also has a phasor register of its own,
+because synthesis merges equal registers and a shared one drove too many
+multipliers. The rotator keeps the cosine and sine and their negations, and
+the lanes of a sub-block, which share one angle, each add their own
+``OFFSET`` (the lane index in the sub-block) to the stored components. The
+sum takes ``OFFSET`` times the input back out, so the result is exact.
 
 The unwrap keeps ``u - PHASES/2`` modulo ``4*PHASES`` for every format. The
 phase index is that value shifted up by ``log2(256/PHASES)`` for the
@@ -370,8 +417,9 @@ FFE
 ---
 
 ``pf_ffe`` holds one ``pf_ffe_lane`` per output symbol and a descriptor line
-(``pf_desc_line``) of ``LAT_FFE`` stages. A lane has three logic stages and
-pads the rest of the budget with registers.
+(``pf_desc_line``) of ``LAT_FFE`` stages. The extended samples and the taps
+are registered once in ``pf_ffe`` and shared by the lanes. A lane has three
+logic stages and pads the rest of the budget with registers.
 
 .. list-table::
    :header-rows: 1
@@ -379,13 +427,17 @@ pads the rest of the budget with registers.
    * - Stage
      - Work
    * - 1
+     - input register of the samples and taps
+   * - 2
      - the four products of each tap (both inputs, real and imaginary parts)
        summed into one term
-   * - 2
+   * - 3
      - the ``TAPS`` terms and the rounding half summed into the 28-bit
        accumulator
-   * - 3
+   * - 4
      - shift by ``FFE_SHIFT`` and saturation to 12 bits
+   * - 5, 6
+     - padding
 
 The FFE holds no per-context state. Taps and the extended samples come with
 the block from ``pf_ctx_store``.
@@ -394,8 +446,9 @@ Pilot unit
 ----------
 
 ``pf_pilot`` runs the lock state machine of the specification for all
-``P`` lanes of a block in one cycle. Two per-context recurrences are kept
-apart, so that each closes in its own stage:
+``P`` lanes of a block in one cycle. The symbols and the descriptor are
+registered at the input, and the three stages below follow. Two per-context
+recurrences are kept apart, so that each closes in its own stage:
 
 - Stage 1 holds the frame counters and the hunt table. The table stores, by
   symbol time, the sector pair of each lane and the run of hits (the pair
@@ -430,7 +483,7 @@ format, because half-turn sectors make every rotation and slip 0 or 2.
 Demapper
 --------
 
-``pf_demap`` has four stages and no per-context state.
+``pf_demap`` has five stages and no per-context state.
 
 .. list-table::
    :header-rows: 1
@@ -438,14 +491,16 @@ Demapper
    * - Stage
      - Work
    * - 1
-     - the metrics of the block's format: ``x``, ``y``, ``g0`` and ``g1``
+     - input register
    * - 2
+     - the metrics of the block's format: ``x``, ``y``, ``g0`` and ``g1``
+   * - 3
      - metrics times ``llr_scale``, and the LLR count from the number of
        non-pilot lanes
-   * - 3
+   * - 4
      - shift and saturation to 5-bit or 4-bit codes, pilot lanes squeezed out
        and the fields packed for the format
-   * - 4
+   * - 5
      - output register
 
 A block holds at most two pilot lanes, so output slot ``j`` takes lane ``j``,
@@ -470,12 +525,12 @@ clock.
    * - Cycle
      - Work
    * - 0
-     - block index and period end, ``L*L``
+     - block index and period end, each ring number times ``L``
    * - 1
      - period count and mode, ring radii of the block
    * - 0 to 5
      - modulus errors (``pf_adapt_cma``) and decision-directed errors
-       (``pf_rotate`` and two registers) side by side
+       (``pf_rotate`` and one register) side by side
    * - 6
      - error of each output chosen by the mode
    * - 7
@@ -487,7 +542,7 @@ clock.
    * - 10, 11
      - step-size shift, rounding and saturation
    * - 12
-     - orthogonality constraint, update registered at ``t0 + 57``
+     - orthogonality constraint, update registered at ``t0 + 60``
 
 The period count and the mode flag of each context are flops, read and
 written in cycle 1. The mode is decided there from the count and the block's
@@ -501,6 +556,9 @@ One ``pf_adapt_cma`` per output and adapted lane forms
 - In CMA mode all three are ``cma_radius``, so the choice has no effect.
 - Otherwise they are the format's rings, ``(r*L*L) >>> 8``, with the list
   padded to three by repeating its last ring.
+
+The products ``r*L`` are registered in cycle 0 and multiplied by ``L`` in
+cycle 1, because ``L*L`` straight from the input port missed the clock.
 
 Ring ``k`` is taken over ring ``k+1`` when ``2m <= rad(k) + rad(k+1)``, which
 keeps the smaller ring on a tie. Because the radii ascend, the first ``k``
