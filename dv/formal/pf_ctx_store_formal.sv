@@ -351,9 +351,8 @@ module pf_ctx_store_formal
   logic b_live;
 
   always_comb begin
-    pf_desc_t                stage_desc [3];
-    logic                    stage_valid[3];
-    logic     [CONTEXTS-1:0] stage_sel  [3];
+    pf_desc_t                stage_desc[3];
+    logic     [CONTEXTS-1:0] stage_sel [3];
     logic                    a_found;
     logic                    b_found;
 
@@ -391,11 +390,6 @@ module pf_ctx_store_formal
       end
       if (found) begin
         inv_history &= (last_gen_q[c] == gen) && (last_seq_q[c] == seq) && used_gen_q[c][gen];
-      end
-      for (int j = 3; j >= 2; j--) begin
-        if (issue_q[j].valid && (issue_q[j].ctx == CTX_W'(c))) begin
-          found = 1'b1;
-        end
       end
       for (int j = 3; j >= 2; j--) begin
         if (issue_q[j].valid && (issue_q[j].ctx == CTX_W'(c)) &&
