@@ -86,6 +86,7 @@ module pf_ctx_store_tb;
   int back_to_back;
   int min_spacing;  // applies whose target came exactly Spacing cycles after the source
   int full_pending;  // applies that found PENDING updates waiting
+  int full_store;  // cycles with every pending slot of a context valid in the store
   bit d_seen[9];
   int apply_dist[NearDist+1];  // applies by distance to the context's previous block
   int after_apply_dist[NearDist+1];  // blocks by distance to an applying block
@@ -217,14 +218,12 @@ module pf_ctx_store_tb;
           // Every other early write is late by 1 to 15 cycles in turn
           want = low + ((early_turn % 2 == 0) ? 0 : (early_turn / 2) % 16);
           early_turn++;
-        end
-        else if (choice < 35) want = target_cyc - rand_range(MinDist, MaxDist);
+        end else if (choice < 35) want = target_cyc - rand_range(MinDist, MaxDist);
         else if (choice < 70) begin
           // Distances in turn, so that the long ones are reached as often as the short
           want = target_cyc - dist_turn;
           dist_turn = (dist_turn == MaxDist) ? MinDist : dist_turn + 1;
-        end
-        else if (choice < 85) want = low;
+        end else if (choice < 85) want = low;
         else want = high;
         iss_apply[target_cyc] = id;
         upd_apply[id] = target_cyc;
@@ -555,12 +554,13 @@ module pf_ctx_store_tb;
           waiting++;
         end
       end
-      if (waiting > PENDING) $fatal(1, "update %0d found %0d pending, more than PENDING", id, waiting);
+      if (waiting > PENDING)
+        $fatal(1, "update %0d found %0d pending, more than PENDING", id, waiting);
       if (waiting == PENDING) full_pending++;
       if (waiting > most) most = waiting;
     end
-    $display("ctx_store: at most %0d updates pending, %0d applies with all %0d", most, full_pending,
-             PENDING);
+    $display("ctx_store: at most %0d updates pending, %0d applies with all %0d", most,
+             full_pending, PENDING);
   endtask
 
   // Count the stale updates that reach the store after their restart
@@ -604,6 +604,8 @@ module pf_ctx_store_tb;
       @(negedge clk);
       check_outputs(cyc);
       drive(cyc);
+      // The fill is read from the store itself, so a planning slip cannot hide it
+      for (int c = 0; c < CONTEXTS; c++) if (&u_dut.pend_valid_q[c]) full_store++;
     end
 
     // The bench checks its own reach
@@ -620,13 +622,18 @@ module pf_ctx_store_tb;
       end
     end
     if (stale_after_restart == 0 || pending_at_restart == 0 || earliest_writes == 0 ||
-        saturations == 0 || back_to_back == 0 || min_spacing == 0 || full_pending == 0) begin
-      $fatal(1, "coverage hole: stale %0d, cut off %0d, earliest %0d, saturated %0d, b2b %0d, spacing %0d, full %0d",
-             stale_after_restart, pending_at_restart, earliest_writes, saturations, back_to_back,
-             min_spacing, full_pending);
+        saturations == 0 || back_to_back == 0 || min_spacing == 0 || full_pending == 0 ||
+        full_store == 0) begin
+      $fatal(
+          1,
+          "coverage hole: stale %0d, cut off %0d, earliest %0d, saturated %0d, b2b %0d, spacing %0d, full %0d/%0d",
+          stale_after_restart, pending_at_restart, earliest_writes, saturations, back_to_back,
+          min_spacing, full_pending, full_store);
     end
     $display("ctx_store: %0d applies, %0d stale writes after restart, %0d cut off, %0d saturated",
              applies, stale_after_restart, pending_at_restart, saturations);
+    $display("ctx_store: %0d cycles with all %0d pending slots of a context valid", full_store,
+             PENDING);
     for (int d = 1; d <= NearDist; d++) begin
       $display("ctx_store: distance %0d: %0d applies, %0d blocks after an apply, %0d restarts", d,
                apply_dist[d], after_apply_dist[d], restart_dist[d]);
