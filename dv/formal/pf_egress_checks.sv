@@ -194,7 +194,8 @@ module pf_egress_checks
     `PF_ASSERT(egress_empty_a, queue_empty_o[c] == (ref_count_q[c] == '0))
     `PF_ASSERT(egress_owned_transfer_a,
                (owns_now[c] && m_axis_tready_i[c] && ready_seen_q[c] && (ref_count_q[c] != '0) &&
-                !head_flushed[c] && (keep_gen_i[c] == keep_q[c])) |-> transfer_o[c])
+                !head_flushed[c] && (keep_gen_i[c] == keep_q[c])) |->
+               (m_axis_tvalid_o && (m_axis_tdest_o == CTX_W'(c))))
 
     // No blocking by other contexts
     `PF_ASSERT(egress_no_block_a, (behaved_q[c] && !(arrive[c] && !owns_next[c])) |-> !full_drop[c])
