@@ -5,7 +5,11 @@ The plan was reviewed before any RTL was written, by reviewers who had no
 part in it and who worked concrete cases through it. A second reading of the
 plan and the requirements found five more cases. The changes that built every format and
 pipelined the units for 425 MHz got the same kind of reading, which found
-case V1. Each finding below gives the
+case V1. Two later changes of the plan were read the same way before their
+RTL landed: the update delay of ``R = 3`` rounds with eight pending updates,
+which the longer pipeline of the 425 MHz units needs, and the egress choice
+from ready bits registered one cycle before. That reading found cases T1 to
+T6. Each finding below gives the
 failing case, its severity, what was changed and the test or run that now
 covers it. "Not yet covered" means no test in ``make test`` exercises the case
 yet, and the known-issues list in the README carries it.
@@ -37,7 +41,9 @@ yet, and the known-issues list in the README carries it.
      - high
      - Egress cycles are owned by the context that owned the issue slot
        ``L`` cycles earlier. Only unused cycles go round-robin. Ready is a
-       level that never depends on TVALID.
+       level that never depends on TVALID. The beat is chosen on the ready
+       bits of the cycle before, so a context keeps this guarantee when its
+       ready bit is high in its own cycles and in the cycle before each.
      - ``share_4_28`` (the 28-slot context never drops while the 4-slot
        context's ready toggles at every period from 1 to 8),
        ``multi_context_isolation``; formal proof of the owned egress cycles
@@ -163,3 +169,62 @@ yet, and the known-issues list in the README carries it.
        frequency estimator checks that the mean fits the CORDIC.
      - ``foe_alpha_commit`` (9 to 1 on a settled DP-QPSK context beside
        seven others); the assertion runs in every test
+   * - T1
+     - One context holds all 32 slots with its sink always ready. A block is
+       written to its queue in cycle ``w`` and ``w+1`` is its owned cycle,
+       but the queue RAM has a registered read. Without a copy of the head
+       outside the RAM the owner misses cycles that it never gets back, and
+       its queue overflows.
+     - high
+     - Each context's head block sits in a register, loaded straight from
+       the demapper's write when the queue is empty. The checker asserts
+       that an owner with a block, ready in its cycle and the one before,
+       presents it.
+     - ``egress_full_calendar_1``, ``egress_full_calendar_8`` (no overflow);
+       ``egress_owned_transfer_a`` in every top-level test
+   * - T2
+     - A soft reset is decided in the cycle in which the context's head is
+       presented with its ready bit high. The beat is delivered and also
+       counted as a reset drop, and the next block is skipped uncounted.
+     - medium
+     - A block is dropped at egress exactly when it was issued before a soft
+       reset of its context that has since been applied, judged from
+       registered state, so a presented beat is either sent or dropped.
+     - ``egress_soft_reset_presented`` (every offset from -8 to +8 cycles),
+       ``soft_reset_mid_traffic``; ``egress:proof``
+   * - T3
+     - A commit from 8 groups to 1 leaves updates with targets far ahead at
+       the head of the pending ring, and a context without groups keeps its
+       entries while its generation wraps through 16 values.
+     - medium
+     - None needed. Updates of a generation other than the context's current
+       one are dropped on arrival, and the restart block of every
+       generation flushes what is left before any target of the new
+       generation is due.
+     - ``ctx_store:proof`` (k-induction, with restarts), ``unit_ctx_store``,
+       ``generation_wrap``
+   * - T4
+     - With ``D = 96`` blocks at 32 slots the largest stable CMA step is
+       smaller, and the re-acquisition budget of ``2^16`` symbols was not
+       shown to hold.
+     - medium
+     - The recommended steps and update periods were worked again in both
+       models at ``D = 12*groups``.
+     - ``reacquire_budget``, ``format_reconfig``, ``update_delay_corner``;
+       ``make channel-ranges`` (DP-16-QAM at 32 slots is a known issue)
+   * - T5
+     - A presented beat whose ready bit falls after the selection does not
+       transfer. If no other context qualifies in the next cycle, TVALID
+       falls without a transfer, which a standard AXI4-Stream checker flags.
+     - low
+     - The specification states this departure next to the one for TDEST
+       and TDATA. The testbench has no AXI4-Stream hold check.
+     - ``egress_valid_fall``
+   * - T6
+     - The rule that no output depends on an input in the same cycle also
+       applies to APB. PRDATA and PSLVERR were gated by PSEL and PENABLE.
+     - low
+     - PRDATA and PSLVERR come from flops loaded in the setup phase, which
+       add no wait state.
+     - ``apb_unmapped``, ``first_cycle_after_reset``, ``status_sticky``,
+       ``format_registers``
