@@ -1,4 +1,4 @@
-// Egress properties for simulation, bound into pf_egress.
+// Egress properties for simulation, bound into pf_engine beside pf_egress.
 
 `include "pf_assert.svh"
 
@@ -7,13 +7,17 @@ module pf_egress_checks
 (
     input logic                                                                clk_i,
     input logic                                                                rst_ni,
+    // issue and soft reset requests at the scheduler
+    input pf_desc_t                                                            issue_i,
+    input logic     [   CONTEXTS-1:0]                                          reset_ack_i,
+    input logic     [     SLOT_W-1:0]                                          slot_i,
+    // egress ports
     input pf_desc_t                                                            desc_i,
     input logic     [ OUT_DATA_W-1:0]                                          llr_i,
     input logic     [LLR_COUNT_W-1:0]                                          count_i,
     input logic                                                                lock_i,
     input logic                                                                owner_valid_i,
     input logic     [      CTX_W-1:0]                                          owner_ctx_i,
-    input logic     [   CONTEXTS-1:0][                 GEN_W-1:0]              keep_gen_i,
     input logic                                                                m_axis_tvalid_o,
     input logic     [   CONTEXTS-1:0]                                          m_axis_tready_i,
     input logic     [ OUT_DATA_W-1:0]                                          m_axis_tdata_o,
@@ -32,9 +36,7 @@ module pf_egress_checks
     input logic     [   CONTEXTS-1:0][  $clog2(EGRESS_DEPTH)-1:0]              wr_ptr_q,
     input logic     [   CONTEXTS-1:0][$clog2(EGRESS_DEPTH+1)-1:0]              occ_q,
     input logic     [   CONTEXTS-1:0][          EGRESS_DEPTH-1:0][TUSER_W-1:0] tuser_q,
-    input logic     [   CONTEXTS-1:0][          EGRESS_DEPTH-1:0][  GEN_W-1:0] gen_q,
     input logic     [   CONTEXTS-1:0][          EGRESS_DEPTH-1:0]              flushed_q,
-    input logic     [   CONTEXTS-1:0][                 GEN_W-1:0]              keep_seen_q,
     input logic     [   CONTEXTS-1:0]                                          head_valid_q,
     input logic     [   CONTEXTS-1:0]                                          from_ram,
     input logic     [   CONTEXTS-1:0]                                          ready_q
@@ -43,22 +45,56 @@ module pf_egress_checks
   localparam int unsigned ENTRY_W = $clog2(EGRESS_DEPTH);
   localparam int unsigned OCC_W = $clog2(EGRESS_DEPTH + 1);
 
-  function automatic logic older(input logic [GEN_W-1:0] gen, input logic [GEN_W-1:0] keep);
-    logic [GEN_W-1:0] distance;
-    distance = keep - gen;
-    return (distance != '0) && !distance[GEN_W-1];
-  endfunction
+  localparam int unsigned RESETS_W = 32;
+  localparam int unsigned ISSUED_W = 8;  // sequence bits naming a block in flight
+
+  // SOFT RESETS APPLIED
+  // A soft reset acknowledged at the sample point is applied at the next
+  // round start. The count is wide enough that a block held in a stalled
+  // queue never sees it wrap. Queued blocks see each reset one cycle late,
+  // because a beat presented in the cycle the reset reaches the queues may
+  // still transfer.
+  logic [CONTEXTS-1:0]                                  reset_armed_q;
+  logic [CONTEXTS-1:0][     RESETS_W-1:0]               resets_q;
+  logic [CONTEXTS-1:0][     RESETS_W-1:0]               resets_seen_q;
+  logic [CONTEXTS-1:0][(1<<ISSUED_W)-1:0][RESETS_W-1:0] issued_q;  // resets applied at issue
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_armed_q <= '0;
+      resets_q      <= '0;
+      resets_seen_q <= '0;
+    end else begin
+      resets_seen_q <= resets_q;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (reset_ack_i[c]) begin
+          reset_armed_q[c] <= 1'b1;
+        end else if (slot_i == SLOT_W'(ROUND_SLOTS - 1)) begin
+          reset_armed_q[c] <= 1'b0;
+          resets_q[c]      <= resets_q[c] + RESETS_W'(reset_armed_q[c]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_i.valid) begin
+      issued_q[issue_i.ctx][issue_i.seq[ISSUED_W-1:0]] <= resets_q[issue_i.ctx];
+    end
+  end
 
   // REFERENCE QUEUES
   // One queue per context with the TUSER and LLRs of every block kept. A
-  // change of the kept generation marks every block held at that moment,
-  // and an arrival of an older generation or at a full queue is dropped.
+  // block is dropped at egress exactly when it was issued before a soft reset
+  // of its context that has since been applied: on arrival, or at the head
+  // once queued. An arrival at a full queue is dropped as an overflow.
   logic [CONTEXTS-1:0][EGRESS_DEPTH-1:0][   TUSER_W-1:0] ref_tuser_q;
   logic [CONTEXTS-1:0][EGRESS_DEPTH-1:0][OUT_DATA_W-1:0] ref_data_q;
-  logic [CONTEXTS-1:0][EGRESS_DEPTH-1:0]                 ref_flushed_q;
+  logic [CONTEXTS-1:0][EGRESS_DEPTH-1:0][  RESETS_W-1:0] ref_resets_q;
   logic [CONTEXTS-1:0][     ENTRY_W-1:0]                 ref_head_q;
   logic [CONTEXTS-1:0][       OCC_W-1:0]                 ref_count_q;
-  logic [CONTEXTS-1:0][       GEN_W-1:0]                 keep_q;
+  logic [CONTEXTS-1:0][EGRESS_DEPTH-1:0]                 ref_flushed;
+  logic [RESETS_W-1:0]                                   arrive_resets;
 
   logic [CONTEXTS-1:0]                                   arrive;
   logic [CONTEXTS-1:0]                                   arrive_stale;
@@ -68,7 +104,8 @@ module pf_egress_checks
   logic [CONTEXTS-1:0]                                   head_match;
   logic [ TUSER_W-1:0]                                   tuser_in;
 
-  assign tuser_in = {desc_i.restart, lock_i, desc_i.epoch, desc_i.seq, count_i};
+  assign tuser_in      = {desc_i.restart, lock_i, desc_i.epoch, desc_i.seq, count_i};
+  assign arrive_resets = issued_q[desc_i.ctx][desc_i.seq[ISSUED_W-1:0]];
 
   logic unused;
   assign unused = ^desc_i.cfg;
@@ -76,10 +113,13 @@ module pf_egress_checks
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
       arrive[c] = desc_i.valid && (desc_i.ctx == CTX_W'(c));
-      arrive_stale[c] = arrive[c] && older(desc_i.gen, keep_gen_i[c]);
+      arrive_stale[c] = arrive[c] && (arrive_resets != resets_q[c]);
+      for (int i = 0; i < EGRESS_DEPTH; i++) begin
+        ref_flushed[c][i] = ref_resets_q[c][i] != resets_seen_q[c];
+      end
       expect_overflow[c] = arrive[c] && !arrive_stale[c] && (32'(ref_count_q[c]) == EGRESS_DEPTH);
       head_drop[c] = (stale_drop[c] - 2'(arrive_stale[c])) == 2'd1;
-      head_flushed[c] = (ref_count_q[c] != '0) && ref_flushed_q[c][ref_head_q[c]];
+      head_flushed[c] = (ref_count_q[c] != '0) && ref_flushed[c][ref_head_q[c]];
       head_match[c]      = (ref_count_q[c] != '0) && (m_axis_tuser_o == ref_tuser_q[c][ref_head_q[c]]) &&
           (m_axis_tdata_o == ref_data_q[c][ref_head_q[c]]);
     end
@@ -87,12 +127,9 @@ module pf_egress_checks
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ref_flushed_q <= '0;
-      ref_head_q    <= '0;
-      ref_count_q   <= '0;
-      keep_q        <= '0;
+      ref_head_q  <= '0;
+      ref_count_q <= '0;
     end else begin
-      keep_q <= keep_gen_i;
       for (int c = 0; c < CONTEXTS; c++) begin
         logic [ENTRY_W-1:0] head;
         logic [  OCC_W-1:0] count;
@@ -105,13 +142,10 @@ module pf_egress_checks
           head  = head + 1'b1;
           count = count - 1'b1;
         end
-        if (keep_gen_i[c] != keep_q[c]) begin
-          ref_flushed_q[c] <= '1;
-        end
         if (arrive[c] && !arrive_stale[c] && !expect_overflow[c]) begin
-          ref_tuser_q[c][head + ENTRY_W'(count)]   <= tuser_in;
-          ref_data_q[c][head + ENTRY_W'(count)]    <= llr_i;
-          ref_flushed_q[c][head + ENTRY_W'(count)] <= 1'b0;
+          ref_tuser_q[c][head+ENTRY_W'(count)]  <= tuser_in;
+          ref_data_q[c][head+ENTRY_W'(count)]   <= llr_i;
+          ref_resets_q[c][head+ENTRY_W'(count)] <= arrive_resets;
           count = count + 1'b1;
         end
         ref_head_q[c]  <= head;
@@ -161,13 +195,13 @@ module pf_egress_checks
 
   // An owner with a live block at the start of its cycle, and its ready bit
   // high in that cycle and the one before, transfers in it
-  logic [CONTEXTS-1:0] ready_q;
+  logic [CONTEXTS-1:0] ready_before_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q <= '0;
+      ready_before_q <= '0;
     end else begin
-      ready_q <= m_axis_tready_i;
+      ready_before_q <= m_axis_tready_i;
     end
   end
 
@@ -182,19 +216,20 @@ module pf_egress_checks
                               (stale_drop))))
 
   // A beat is chosen on the ready bits of the cycle before
-  `PF_ASSERT(egress_ready_sampled_a, ($past(rst_ni) && $past(rst_ni, 2)) |-> (ready_q == $past
-                                     (m_axis_tready_i)))
+  `PF_ASSERT(egress_ready_sampled_a, ($past(rst_ni) && $past(rst_ni, 2)
+                                     ) |-> (ready_q == ready_before_q))
 
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_ctx
     // Order and count: each beat is the oldest block held, once
     `PF_ASSERT(egress_order_a, sent[c] |-> (head_match[c] && !head_flushed[c]))
     `PF_ASSERT(egress_drop_a, head_drop[c] |-> head_flushed[c])
+    `PF_ASSERT(egress_reset_drop_a, stale_drop[c] == (2'(arrive_stale[c]) + 2'(head_flushed[c])))
     `PF_ASSERT(egress_stale_count_a, (stale_drop[c] - 2'(arrive_stale[c])) <= 2'd1)
     `PF_ASSERT(egress_overflow_a, full_drop[c] == expect_overflow[c])
     `PF_ASSERT(egress_empty_a, queue_empty_o[c] == (ref_count_q[c] == '0))
     `PF_ASSERT(egress_owned_transfer_a,
-               (owns_now[c] && m_axis_tready_i[c] && ready_q[c] && (ref_count_q[c] != '0) &&
-                !head_flushed[c] && (keep_gen_i[c] == keep_q[c])) |-> transfer_o[c])
+               (owns_now[c] && m_axis_tready_i[c] && ready_before_q[c] && (ref_count_q[c] != '0) &&
+                !head_flushed[c] && (resets_q[c] == resets_seen_q[c])) |-> sent[c])
 
     // No blocking by other contexts
     `PF_ASSERT(egress_no_block_a, (behaved_q[c] && !(arrive[c] && !owns_next[c])) |-> !full_drop[c])
@@ -204,9 +239,7 @@ module pf_egress_checks
     `PF_ASSERT(egress_occupancy_a,
                (32'(occ_q[c]) <= EGRESS_DEPTH) &&
                                    (ENTRY_W'(occ_q[c]) == ENTRY_W'(wr_ptr_q[c] - rd_ptr_q[c])))
-    `PF_ASSERT(egress_ref_a,
-               (occ_q[c] == ref_count_q[c]) && (rd_ptr_q[c] == ref_head_q[c]) &&
-                             (keep_seen_q[c] == keep_q[c]))
+    `PF_ASSERT(egress_ref_a, (occ_q[c] == ref_count_q[c]) && (rd_ptr_q[c] == ref_head_q[c]))
     `PF_ASSERT(egress_head_a,
                ((head_valid_q[c] || from_ram[c]) |-> (occ_q[c] != '0)) &&
                               !(head_valid_q[c] && from_ram[c]))
@@ -226,9 +259,7 @@ module pf_egress_checks
 
       `PF_ASSERT(egress_entry_a,
                  held |-> ((tuser_q[c][slot] == ref_tuser_q[c][slot]) &&
-                                           (flushed_q[c][slot] == ref_flushed_q[c][slot])))
-      `PF_ASSERT(egress_entry_gen_a,
-                 (held && !flushed_q[c][slot]) |-> !older(gen_q[c][slot], keep_seen_q[c]))
+                                           (flushed_q[c][slot] == ref_flushed[c][slot])))
       `PF_ASSERT(egress_entry_flushed_a,
                  (next_held && !flushed_q[c][slot]) |-> !flushed_q[c][next_slot])
       `PF_ASSERT(egress_entry_seq_a, next_held |-> ((seq_step != '0) && !seq_step[SEQ_W-1]))
