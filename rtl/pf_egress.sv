@@ -18,6 +18,7 @@ module pf_egress
     input logic                           owner_valid_i,
     input logic [   CTX_W-1:0]            owner_ctx_i,
     input logic [CONTEXTS-1:0][GEN_W-1:0] keep_gen_i,
+    input logic [CONTEXTS-1:0]            soft_reset_i,
 
     // AXI4-Stream master
     output logic                  m_axis_tvalid_o,
@@ -75,7 +76,6 @@ module pf_egress
   logic [  CONTEXTS-1:0][EGRESS_DEPTH-1:0][TUSER_W-1:0] tuser_q;
   logic [  CONTEXTS-1:0][EGRESS_DEPTH-1:0][  GEN_W-1:0] gen_q;
   logic [  CONTEXTS-1:0][EGRESS_DEPTH-1:0]              flushed_q;  // queued before a soft reset
-  logic [  CONTEXTS-1:0][       GEN_W-1:0]              keep_seen_q;
   logic [  CONTEXTS-1:0]                                head_valid_q;
   logic                                                 fill_valid_q;
   logic [     CTX_W-1:0]                                fill_ctx_q;
@@ -83,7 +83,6 @@ module pf_egress
 
   logic [  CONTEXTS-1:0][     TUSER_W-1:0]              head_tuser;
   logic [  CONTEXTS-1:0][       GEN_W-1:0]              head_gen;
-  logic [  CONTEXTS-1:0]                                keep_moved;
   logic [  CONTEXTS-1:0][  OUT_DATA_W-1:0]              head_data;
   logic [  CONTEXTS-1:0]                                from_ram;
   logic [  CONTEXTS-1:0]                                stale;
@@ -92,7 +91,6 @@ module pf_egress
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_head
     assign head_tuser[c] = tuser_q[c][rd_ptr_q[c]];
     assign head_gen[c]   = gen_q[c][rd_ptr_q[c]];
-    assign keep_moved[c] = keep_gen_i[c] != keep_seen_q[c];
     assign from_ram[c]   = fill_valid_q && (fill_ctx_q == CTX_W'(c));
     assign stale[c]      = (occ_q[c] != '0) && flushed_q[c][rd_ptr_q[c]];
     assign has_block[c]  = (occ_q[c] != '0) && !stale[c] && (head_valid_q[c] || from_ram[c]);
@@ -196,8 +194,9 @@ module pf_egress
   assign m_axis_tdest_o  = sel_ctx;
 
   // ARRIVALS
-  // A block in flight is at most two generations old, so a window of half the
-  // generation range tells older from newer.
+  // A block in flight is at most two generations old and keep_gen_i trails
+  // the generation by less than half the range, so a window of half the range
+  // tells older from newer.
   function automatic logic older(input logic [GEN_W-1:0] gen, input logic [GEN_W-1:0] keep);
     logic [GEN_W-1:0] distance;
     distance = keep - gen;
@@ -374,7 +373,7 @@ module pf_egress
     logic [EGRESS_DEPTH-1:0] flushed_d;
 
     always_comb begin
-      flushed_d = flushed_q[c] | {EGRESS_DEPTH{keep_moved[c]}};
+      flushed_d = flushed_q[c] | {EGRESS_DEPTH{soft_reset_i[c]}};
       if (push[c]) begin
         flushed_d[wr_ptr_q[c]] = 1'b0;
       end
@@ -382,11 +381,9 @@ module pf_egress
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        flushed_q[c]   <= '0;
-        keep_seen_q[c] <= '0;
+        flushed_q[c] <= '0;
       end else begin
-        flushed_q[c]   <= flushed_d;
-        keep_seen_q[c] <= keep_gen_i[c];
+        flushed_q[c] <= flushed_d;
       end
     end
 
@@ -485,6 +482,7 @@ module pf_egress
   `PF_ASSERT_KNOWN(tvalid_known_a, m_axis_tvalid_o)
   `PF_ASSERT_KNOWN_IF(tdest_known_a, {m_axis_tdest_o, m_axis_tuser_o}, m_axis_tvalid_o)
   `PF_ASSERT_KNOWN_IF(desc_known_a, {desc_i.ctx, desc_i.gen}, desc_i.valid)
+  `PF_ASSERT_KNOWN(soft_reset_known_a, soft_reset_i)
   `PF_ASSERT(desc_ctx_range_a, desc_i.valid |-> (32'(desc_i.ctx) < CONTEXTS))
   `PF_ASSERT(owner_ctx_range_a, owner_valid_i |-> (32'(owner_ctx_i) < CONTEXTS))
   `PF_ASSERT(refill_has_block_a, ram_re |-> (occ_q[fill_ctx] != '0))

@@ -64,6 +64,7 @@ module pf_engine
   logic [CONTEXTS-1:0][EPOCH_W-1:0] epoch;
   logic [CONTEXTS-1:0][GEN_W-1:0] gen;
   logic [CONTEXTS-1:0][GEN_W-1:0] keep_gen;
+  logic [CONTEXTS-1:0] soft_reset;
   logic [CONTEXTS-1:0] commit_pending;
   logic [CONTEXTS-1:0] reset_pending;
   logic [CONTEXTS-1:0] draining;
@@ -190,6 +191,7 @@ module pf_engine
       .epoch_o         (epoch),
       .gen_o           (gen),
       .keep_gen_o      (keep_gen),
+      .soft_reset_o    (soft_reset),
       .commit_pending_o(commit_pending),
       .reset_pending_o (reset_pending),
       .draining_o      (draining),
@@ -322,6 +324,7 @@ module pf_engine
       .owner_valid_i  (owner_valid),
       .owner_ctx_i    (owner_ctx),
       .keep_gen_i     (keep_gen),
+      .soft_reset_i   (soft_reset),
       .m_axis_tvalid_o(m_axis_tvalid_o),
       .m_axis_tready_i(m_axis_tready_i),
       .m_axis_tdata_o (m_axis_tdata_o),

@@ -28,6 +28,7 @@ module pf_sched
     output logic        [CONTEXTS-1:0][EPOCH_W-1:0] epoch_o,
     output logic        [CONTEXTS-1:0][  GEN_W-1:0] gen_o,
     output logic        [CONTEXTS-1:0][  GEN_W-1:0] keep_gen_o,
+    output logic        [CONTEXTS-1:0]              soft_reset_o,
     output logic        [CONTEXTS-1:0]              commit_pending_o,
     output logic        [CONTEXTS-1:0]              reset_pending_o,
     output logic        [CONTEXTS-1:0]              draining_o,
@@ -49,6 +50,7 @@ module pf_sched
   localparam int unsigned STEP_CTX = (CONTEXTS + STEPS - 1) / STEPS;  // commits checked per cycle
   localparam int unsigned IDLE_MAX = EGRESS_OWN_DELAY + 1;
   localparam int unsigned IDLE_W = $clog2(IDLE_MAX + 1);
+  localparam int unsigned KEEP_SPAN = 1 << (GEN_W - 1);  // gen_q - keep_gen_q stays below it
 
   `PF_STATIC_ASSERT(g_groups_fit, GROUPS == (1 << GROUP_W),
                     "groups are indexed by the low slot bits")
@@ -59,6 +61,8 @@ module pf_sched
   `PF_STATIC_ASSERT(g_owner_fits, CTX_W <= 4, "group owner ports are 4 bits")
   `PF_STATIC_ASSERT(g_delay_fits, update_delay(SHARE_W'(GROUPS)) < (1 << DELAY_W),
                     "update delay of a full share fits its field")
+  `PF_STATIC_ASSERT(g_keep_span, AT_EGRESS < (KEEP_SPAN - 1) * ROUND_SLOTS,
+                    "a block in flight spans fewer generations than keep_gen trails")
 
   // CALENDAR
   logic [SLOT_W-1:0] slot_q;
@@ -89,8 +93,11 @@ module pf_sched
   logic [CONTEXTS-1:0][EPOCH_W-1:0] epoch_d;
   logic [CONTEXTS-1:0][GEN_W-1:0] gen_q;
   logic [CONTEXTS-1:0][GEN_W-1:0] gen_d;
-  logic [CONTEXTS-1:0][GEN_W-1:0] keep_gen_q;  // first generation a soft reset keeps
+  logic [CONTEXTS-1:0][GEN_W-1:0] keep_gen_q;  // oldest generation egress keeps
   logic [CONTEXTS-1:0][GEN_W-1:0] keep_gen_d;
+  logic [CONTEXTS-1:0] keep_far;  // keep_gen_q trails gen_q by KEEP_SPAN - 1
+  logic [CONTEXTS-1:0] soft_reset_q;
+  logic [CONTEXTS-1:0] soft_reset_d;
   logic [CONTEXTS-1:0] restart_q;  // next block issued starts a generation
   logic [CONTEXTS-1:0] restart_d;
   logic [CONTEXTS-1:0] draining_q;
@@ -429,6 +436,12 @@ module pf_sched
   end
 
   always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      keep_far[c] = (gen_q[c] - keep_gen_q[c]) == GEN_W'(KEEP_SPAN - 1);
+    end
+  end
+
+  always_comb begin
     group_valid_d = group_valid_q;
     group_owner_d = group_owner_q;
     cfg_d         = cfg_q;
@@ -437,6 +450,7 @@ module pf_sched
     keep_gen_d    = keep_gen_q;
     restart_d     = restart_q;
     draining_d    = draining_q;
+    soft_reset_d  = '0;
     flush_d       = '0;
     reject_d      = '0;
 
@@ -467,8 +481,15 @@ module pf_sched
           restart_d[c] = 1'b1;
         end
 
+        // Restarting commits drag keep_gen_q along once it trails by
+        // KEEP_SPAN - 1, so the egress window never wraps. A block in flight
+        // is at most two generations old, so it is never older than the moved
+        // value.
         if (reset_pending_q[c]) begin
-          keep_gen_d[c] = gen_q[c] + 1'b1;
+          keep_gen_d[c]   = gen_q[c] + 1'b1;
+          soft_reset_d[c] = 1'b1;
+        end else if (commit_ok_d[c] && restart_change[c] && keep_far[c]) begin
+          keep_gen_d[c] = keep_gen_q[c] + 1'b1;
         end
 
         flush_d[c]  = reset_pending_q[c] || (commit_ok_d[c] && (shadow_q[c].groups == '0));
@@ -502,6 +523,7 @@ module pf_sched
       epoch_q          <= '0;
       gen_q            <= '0;
       keep_gen_q       <= '0;
+      soft_reset_q     <= '0;
       restart_q        <= '1;
       draining_q       <= '0;
       idle_q           <= {CONTEXTS{IDLE_W'(IDLE_MAX)}};
@@ -524,6 +546,7 @@ module pf_sched
       epoch_q          <= epoch_d;
       gen_q            <= gen_d;
       keep_gen_q       <= keep_gen_d;
+      soft_reset_q     <= soft_reset_d;
       restart_q        <= restart_d;
       draining_q       <= draining_d;
       idle_q           <= idle_d;
@@ -580,6 +603,7 @@ module pf_sched
   assign epoch_o          = epoch_q;
   assign gen_o            = gen_q;
   assign keep_gen_o       = keep_gen_q;
+  assign soft_reset_o     = soft_reset_q;
   assign commit_pending_o = commit_pending_q;
   assign reset_pending_o  = reset_pending_q;
   assign draining_o       = draining_q;
@@ -612,6 +636,10 @@ module pf_sched
   end
 
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_checks
+    // Egress window
+    `PF_ASSERT(keep_trail_a, 32'(GEN_W'(gen_q[c] - keep_gen_q[c])) < KEEP_SPAN)
+    `PF_ASSERT(keep_reset_a, soft_reset_q[c] |-> (keep_gen_q[c] == gen_q[c]))
+
     // Share in force matches the groups owned
     `PF_ASSERT(share_held_a, !draining_q[c] |-> (count_groups(own_groups[c]) == cfg_q[c].groups))
     `PF_ASSERT(share_drain_a, draining_q[c] |-> ((own_groups[c] != '0) && (cfg_q[c].groups == '0)))

@@ -11,6 +11,7 @@ module pf_egress_block_formal
     input logic                           owner_valid_i,
     input logic [   CTX_W-1:0]            owner_ctx_i,
     input logic [CONTEXTS-1:0][GEN_W-1:0] keep_gen_i,
+    input logic [CONTEXTS-1:0]            soft_reset_i,
     input logic [CONTEXTS-1:0]            m_axis_tready_i,
     input logic [   CTX_W-1:0]            victim_i
 );
@@ -48,6 +49,7 @@ module pf_egress_block_formal
       .owner_valid_i  (owner_valid_i),
       .owner_ctx_i    (owner_ctx_i),
       .keep_gen_i     (keep_gen_i),
+      .soft_reset_i   (soft_reset_i),
       .m_axis_tvalid_o(tvalid),
       .m_axis_tready_i(m_axis_tready_i),
       .m_axis_tdata_o (tdata),

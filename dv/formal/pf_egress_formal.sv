@@ -22,6 +22,7 @@ module pf_egress_formal
     input logic                                  owner_valid_i,
     input logic [     CTX_W-1:0]                 owner_ctx_i,
     input logic [  CONTEXTS-1:0][FREE_GEN_W-1:0] keep_free_i,
+    input logic [  CONTEXTS-1:0]                 soft_reset_i,
     input logic [  CONTEXTS-1:0]                 m_axis_tready_i
 );
 
@@ -77,6 +78,7 @@ module pf_egress_formal
       .owner_valid_i  (owner_valid_i),
       .owner_ctx_i    (owner_ctx_i),
       .keep_gen_i     (keep_gen),
+      .soft_reset_i   (soft_reset_i),
       .m_axis_tvalid_o(tvalid),
       .m_axis_tready_i(m_axis_tready_i),
       .m_axis_tdata_o (tdata),
@@ -153,9 +155,10 @@ module pf_egress_formal
 
   // QUEUE MODEL
   // Blocks held per context, from the arrivals and every way out of a queue.
-  // A soft reset moves the kept generation, which drops every block queued
-  // before it and every later arrival of an older generation. A full queue
-  // drops on the occupancy at the start of the cycle.
+  // An arrival older than the kept generation is dropped, and the soft reset
+  // pulse drops every block queued before it. The kept generation moves
+  // freely, with or without the pulse. A full queue drops on the occupancy at
+  // the start of the cycle.
   logic [CONTEXTS-1:0]            arrive;
   logic [CONTEXTS-1:0]            arrive_stale;
   logic [CONTEXTS-1:0]            head_drop;  // stale head dropped this cycle
@@ -190,7 +193,6 @@ module pf_egress_formal
   // they may.
   logic [CONTEXTS-1:0]            depart;
   logic [CONTEXTS-1:0][OCC_W-1:0] flushed_q;
-  logic [CONTEXTS-1:0][GEN_W-1:0] keep_q;
 
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
@@ -201,11 +203,9 @@ module pf_egress_formal
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flushed_q <= '0;
-      keep_q    <= '0;
     end else begin
-      keep_q <= keep_gen;
       for (int c = 0; c < CONTEXTS; c++) begin
-        if (keep_gen[c] != keep_q[c]) begin
+        if (soft_reset_i[c]) begin
           flushed_q[c] <= held_q[c] - OCC_W'(depart[c]);
         end else if (head_drop[c] && (flushed_q[c] != '0)) begin
           flushed_q[c] <= flushed_q[c] - 1'b1;
@@ -282,7 +282,7 @@ module pf_egress_formal
         x_tuser_q  <= tuser_in;
         x_llr_q    <= llr_i;
       end
-      if (x_taken_q && (keep_gen[x_ctx_q] != keep_q[x_ctx_q])) begin
+      if (x_taken_q && soft_reset_i[x_ctx_q]) begin
         x_flushed_q <= 1'b1;
       end
       if (x_out) begin
@@ -324,7 +324,6 @@ module pf_egress_formal
       if (rst_ni && !init_q) begin
         occupancy: assert ((occ[c] == held_q[c]) && (32'(occ[c]) <= EGRESS_DEPTH) &&
                            (ENTRY_W'(occ[c]) == ENTRY_W'(wr_ptr[c] - rd_ptr[c])));
-        keep_seen: assert (u_dut.keep_seen_q[c] == keep_q[c]);
         flushed_held: assert (flushed_q[c] <= held_q[c]);
         head_held: assert (!(u_dut.head_valid_q[c] || u_dut.from_ram[c]) || (occ[c] != '0));
         head_once: assert (!(u_dut.head_valid_q[c] && u_dut.from_ram[c]));
@@ -353,8 +352,6 @@ module pf_egress_formal
         if (rst_ni && !init_q) begin
           entry_flushed: assert (!held ||
               (u_dut.flushed_q[c][slot] == (32'(i) < 32'(flushed_q[c]))));
-          entry_gen: assert (!held || u_dut.flushed_q[c][slot] ||
-              !older(u_dut.gen_q[c][slot], keep_q[c]));
           entry_seq: assert (!next_held || (u_dut.tuser_q[c][next_slot][LLR_COUNT_W+:SEQ_W] > seq));
           entry_tracked: assert (!held || !x_taken_q || (x_ctx_q != CTX_W'(c)) || (seq != x_seq_q) ||
               (x_in_q && (x_slot_q == slot)));
@@ -421,8 +418,7 @@ module pf_egress_formal
       cover_overflow: cover (overflow[0] && transfer[CONTEXTS-1]);
       cover_ready_fell: cover (x_in_q && tvalid && (tdest == x_ctx_q) && (tuser == x_tuser_q) &&
                                 u_dut.ready_q[x_ctx_q] && !m_axis_tready_i[x_ctx_q]);
-      cover_reset_presented: cover (tvalid && (keep_gen[tdest] != keep_q[tdest]) &&
-                                     m_axis_tready_i[tdest]);
+      cover_reset_presented: cover (tvalid && soft_reset_i[tdest] && m_axis_tready_i[tdest]);
     end
   end
 
