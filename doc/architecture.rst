@@ -324,7 +324,9 @@ indexed by context are ``[CONTEXTS-1:0]``.
   draining group), for egress ownership
 - ``queue_empty_i[c]`` from ``pf_egress``, for the drain
 - ``active_cfg_o[c]`` (``pf_cfg_t``), ``epoch_o[c]``, ``gen_o[c]``,
-  ``keep_gen_o[c]`` (the generation started by the last soft reset),
+  ``keep_gen_o[c]`` (the oldest generation egress keeps),
+  ``soft_reset_o[c]`` (pulse in the first cycle of a round that applied a
+  soft reset),
   ``commit_pending_o[c]``, ``reset_pending_o[c]`` (sampled, not yet applied),
   ``draining_o[c]``
 - ``slot_o``, ``round_o`` (24 bits), ``group_owner_o[g]`` (4 bits),
@@ -369,8 +371,10 @@ indexed by context are ``[CONTEXTS-1:0]``.
 - ``desc_i``, ``llr_i``, ``count_i``, ``lock_i`` at ``AT_EGRESS``
 - ``owner_valid_i``, ``owner_ctx_i`` from ``pf_sched``, delayed inside by
   ``EGRESS_OWN_DELAY``
-- ``keep_gen_i[c]`` from ``pf_sched``: blocks in flight older than it are
-  dropped, and blocks queued when it moves are dropped at the head
+- ``keep_gen_i[c]`` from ``pf_sched``: arriving blocks older than it are
+  dropped
+- ``soft_reset_i[c]`` from ``pf_sched``: the blocks queued at the pulse are
+  dropped at the head
 - the ``m_axis_*`` ports of the top
 - ``queue_empty_o[c]``, and the registered events ``overflow_o[c]``,
   ``reset_drop_o[c]`` (2 bits) and ``transfer_o[c]``
@@ -509,6 +513,24 @@ no input reaches an output of the unit in the same cycle.
 The transfer, overflow and reset-drop events are registered before they
 leave the unit, so the counters in ``pf_regs`` see each of them one cycle
 after the queue change.
+
+A soft reset drops a block in two ways. An arriving block is compared with
+``keep_gen_i``, and a queued block is marked by the ``soft_reset_i`` pulse
+and dropped once it reaches the head. ``pf_sched`` sets ``keep_gen`` to the
+new generation on a soft reset. On a restarting commit it moves ``keep_gen``
+forward together with the generation when the generation is already seven
+ahead, so the distance stays between 0 and 7. A block reaches its queue 51
+cycles after issue, so it is at most two generations older than the
+context, and the comparison over half the 4-bit range is exact:
+
+- A block issued after the last soft reset is at most seven generations
+  newer than ``keep_gen`` and is kept.
+- A block issued before it is one to three generations older than
+  ``keep_gen`` and is dropped.
+
+``keep_gen`` moves without a soft reset only when no block of the older
+generations can still be in flight. It never marks queued blocks, so a
+stalled sink keeps its queued blocks across any number of commits.
 
 Adaptation
 ----------

@@ -712,9 +712,18 @@ cannot take reserved groups.
 
 ``CONTROL.soft_reset`` is sampled and applied the same way. It flushes the
 context's FIFO, increments epoch and generation, and drops the context's
-older-generation blocks at egress, both queued and still in the pipeline
-(counted as reset drops). Other contexts are not affected. A commit and a
-soft reset applied together act as one restarting commit that also flushes.
+older blocks at egress, both queued and still in the pipeline (counted as
+reset drops). Other contexts are not affected. A commit and a soft reset
+applied together act as one restarting commit that also flushes.
+
+A block is dropped at egress as a reset drop exactly when it was issued
+before a soft reset of its context that has since been applied. A block
+issued in slot 31 of the round that applies the reset was issued before it.
+The rule holds for any number of restarting commits and soft resets,
+with the 4-bit generation wrapping, so a commit never drops a block at
+egress, whether in flight or queued. The reset reaches the egress queues in
+the first cycle of the round that applies it. An arrival is judged in the
+cycle it arrives, and a queued block from the next cycle on.
 
 The global reset clears all state, sets every register to its reset value
 and leaves every context without groups. While the synchronized reset is
@@ -944,8 +953,13 @@ Concurrent requests
    * - Counter increment and clear in one cycle
      - The counter becomes 1, so no event is lost.
    * - Soft reset with blocks of the context in flight
-     - Older-generation blocks are dropped at egress and counted, queued or
+     - Blocks issued before it are dropped at egress and counted, queued or
        not.
+   * - Restarting commits with blocks of the context in flight or queued
+     - No block is dropped at egress, however many commits apply and
+       whatever generation the context reaches. A soft reset later drops
+       every block issued before it, including blocks queued across many
+       commits behind a stalled sink.
    * - Owner and round-robin candidate in one egress cycle
      - The owner wins when its queue holds a block and its ready bit of the
        cycle before is high.
@@ -1011,7 +1025,7 @@ listed.
      - nothing
      - CNT_SLIP
      - STATUS[6]
-   * - Older-generation block at egress after a soft reset
+   * - Block issued before an applied soft reset at egress
      - the block
      - CNT_RESET_DROP
      - STATUS[7]
