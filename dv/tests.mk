@@ -140,9 +140,8 @@ $(eval $(call pf_tb_test,slips_data_symbol,slips_data_symbol,rtl/pf_build_min.f,
   $(call PF_TB_VECTOR_FILE,slips_data_symbol)))
 TESTS += slips_data_symbol
 
-# Known failures: restarting commits past the eighth generation drop every block of the context
-# at egress, and the egress tests wait for the engine to follow the registered-ready rule.
-KNOWN_FAIL += generation_wrap $(PF_TB_EGRESS_TESTS)
+# Known failures: the egress tests wait for the engine to follow the registered-ready rule.
+KNOWN_FAIL += $(PF_TB_EGRESS_TESTS)
 
 # MODEL SELF-CHECK
 .PHONY: pf_model_selftest
