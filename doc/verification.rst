@@ -165,7 +165,7 @@ are bound into every top-level run and into the context store bench.
      - a ready bit low for one cycle in eight, at each phase, beside an
        underrunning context, so that TVALID falls without a transfer
 
-The egress tests follow the changed egress rule, in which the beat of cycle
+The egress tests follow the egress rule, in which the beat of cycle
 ``t`` is selected from the queues and the ready bits of cycle ``t-1``, and
 transfers when the live ready bit of its TDEST is high. A monitor in the
 testbench checks at the ports that a context presented with its ready bit
@@ -175,8 +175,8 @@ generation. The owner of a cycle comes from ``ROUND``, ``LATENCY`` and the
 group registers. A probe inverts every ready bit shortly after the falling
 edge and restores it before the rising edge, and fails the test if any
 ``m_axis`` output changes meanwhile. ``+rule_live=1 +rule_probe=0`` judge the
-owner check on the live ready bits instead and turn the probe off, which is
-the rule the engine follows today. The port checks have no AXI4-Stream hold
+owner check on the live ready bits instead and turn the probe off, which was
+the rule before the ready bits were registered. The port checks have no AXI4-Stream hold
 check, because a beat that does not transfer may be replaced, or TVALID may
 fall, when its ready bit falls after the selection.
 

@@ -131,9 +131,8 @@ $(eval $(call pf_tb_test,foe_alpha_commit,foe_alpha_commit,rtl/pf_build_default.
 TESTS += pilot_pair_wrap foe_alpha_commit
 
 # EGRESS RULE, PROPERTIES AND COVER POINTS
-# The egress tests check the changed egress rule (selection from the ready bits
-# of the cycle before, no path from m_axis_tready_i to the m_axis outputs), and
-# fail until the engine follows it.
+# The egress tests check the egress rule: selection from the ready bits of the
+# cycle before, and no path from m_axis_tready_i to the m_axis outputs.
 PF_TB_EGRESS_TESTS := egress_ready_fall egress_ready_rise egress_4_28 egress_soft_reset_presented egress_valid_fall
 $(foreach t,props_formats_soft_reset settings_sweep generation_wrap $(PF_TB_EGRESS_TESTS),\
   $(eval $(call pf_tb_test,$(t),$(t),rtl/pf_build_min.f)))
@@ -147,9 +146,6 @@ $(eval $(call pf_tb_vectors,slips_data_symbol,--syms-per-block 8 --blocks 1200 -
 $(eval $(call pf_tb_test,slips_data_symbol,slips_data_symbol,rtl/pf_build_min.f,$(call PF_TB_VECTORS,slips_data_symbol),\
   $(call PF_TB_VECTOR_FILE,slips_data_symbol)))
 TESTS += slips_data_symbol
-
-# Known failures: the egress tests wait for the engine to follow the registered-ready rule.
-KNOWN_FAIL += $(PF_TB_EGRESS_TESTS)
 
 # MODEL SELF-CHECK
 .PHONY: pf_model_selftest
