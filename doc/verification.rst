@@ -314,8 +314,9 @@ property is also written as concurrent assertions in the checker modules of
      - proved by k-induction, depth 4
    * - per-context order and count through egress
      - ``pf_egress``
-     - bounded, depth 13
-   * - a context ready in its own cycles never overflows
+     - proved by k-induction, depth 4
+   * - a context ready in its own cycles and in the cycle before each never
+       overflows
      - ``pf_egress``
      - proved by PDR
 
