@@ -201,9 +201,10 @@ saturates it.
      - square products of ``v``; ``v`` delayed
    * - 4
      - ``w``: rounding and saturation, or for DP-BPSK ``sat(v_x + v_y)`` in
-       the first polarization and zero in the second
+       the first polarization and zero in the second; the outer-pair flag
+       from ``|v|^2``
    * - 5
-     - square products of ``w``, or for DP-8-QAM ``w`` shifted up by 9 bits
+     - square products of ``w``, or zero for a DP-8-QAM outer pair
    * - 6
      - ``q``: rounding and saturation
    * - 7
@@ -229,8 +230,8 @@ The first product uses three multiplies in place of four, with
 ``re = e.re*(y.re + y.im) - y.im*(e.re - e.im)`` and
 ``im = e.re*(y.re + y.im) - y.re*(e.re + e.im)``. Each input bit then reaches
 two multipliers, not four, and the pieces keep every carry chain short
-enough for the stage. For DP-8-QAM the multiply stage of ``q`` passes ``w``
-shifted up by 9 bits, which the rounding stage returns unchanged. DP-BPSK
+enough for the stage. The outer-pair flag adds the two square products of
+``v`` and tests the bits from 2^19 up, beside the rounding of ``w``. DP-BPSK
 takes its square in the same stage from the pair sum, so the summing stages
 are shared by all formats.
 

@@ -356,7 +356,13 @@ output of the previous block (``y_o[-1]``, zero for the restart block)::
   v_o = sat(rnd(y_o[k] * conj(y_o[k-1]), sv), 12)   component by component
   w_o = sat(rnd(v_o * v_o, sw), 12)
   q_o = sat(rnd(w_o * w_o, sw), 12)
-  S_b = sum over o, k of q_o (DP-QPSK, DP-16-QAM) or of w_o (DP-8-QAM)
+  S_b = sum over o, k of q_o
+
+DP-8-QAM counts ``q_o`` only for an inner pair, where
+``v_o.re^2 + v_o.im^2 < 2^19`` (taken on the saturated ``v_o``), and adds 0
+for every other lane. Two inner points at the recommended ``sym_level`` of
+128 give ``|v_o|^2 = 2^18``, and a pair with an outer point gives at least
+five times that.
 
 DP-BPSK squares the sum of both outputs' ``v`` at the same ``k``::
 
@@ -364,10 +370,17 @@ DP-BPSK squares the sum of both outputs' ``v`` at the same ``k``::
   W = sat(rnd(V * V, sw), 12)
   S_b = sum over k of W
 
-The shifts and the power depend on the format. The half-turn formats remove
-the modulation with the second power and the quarter-turn formats with the
-fourth. The larger shifts keep the 16-QAM and 8-QAM outer points from
-clipping at the recommended ``sym_level`` of 128.
+The shifts and the power depend on the format. DP-BPSK removes the
+modulation with the second power and the other formats with the fourth. The
+larger shifts keep the 16-QAM outer points from clipping at the recommended
+``sym_level`` of 128.
+
+The inner points of the 4 by 2 grid form a QPSK ring, so an inner pair has
+``v^4`` on the positive real axis. The inner pairs are a quarter of the
+lanes, and their fourth power has no self-noise, where the second power of
+the whole grid has a self-noise about three times its mean. The estimate's
+range for DP-8-QAM is an eighth of a turn per symbol, the same as for the
+quarter-turn formats.
 
 A unitary mix of two real streams ``a`` and ``b`` on the two outputs leaves
 ``v_x + v_y`` unchanged, apart from noise and rounding: it is
@@ -395,10 +408,10 @@ own, so the DP-BPSK statistic must not be formed per output.
      - sum of ``q``
      - ``a_b >>> 2``
    * - DP-8-QAM
-     - 8
+     - 6
      - 9
-     - sum of ``w``
-     - ``a_b >>> 1``
+     - sum of ``q`` of inner pairs
+     - ``a_b >>> 2``
    * - DP-16-QAM
      - 8
      - 11

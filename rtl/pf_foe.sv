@@ -28,8 +28,9 @@ module pf_foe
   localparam int unsigned PIECE_W = 4;  // unsigned low pieces of a split factor
   localparam int unsigned LOOP_LOW_W = FOE_AVG_W / 2;  // low part of the average's add
   localparam int unsigned PRODUCT_W = 2 * SYM_W + 1;
-  localparam int unsigned FOE_V_WIDE_SHIFT = 8;  // DP-8-QAM and DP-16-QAM
+  localparam int unsigned FOE_V_WIDE_SHIFT = 8;  // DP-16-QAM
   localparam int unsigned FOE_SQ_WIDE_SHIFT = 11;  // DP-16-QAM
+  localparam int unsigned FOE_INNER_PAIR_LOG2 = 19;  // twice |v|^2 of two inner points at level 128
   localparam int unsigned PART_LANES = SUB_SYMS;
   localparam int unsigned PARTS = P / PART_LANES;
 
@@ -124,8 +125,8 @@ module pf_foe
   // Every product is registered alone, and the next stage adds the products of a component
   // with the rounding constant, then shifts and saturates. The first product takes three
   // multiplies, each cut into three at its sum or difference factor, because four whole
-  // multiplies from the input registers missed the clock. DP-8-QAM sums w, which enters the
-  // last product stage shifted up so that its rounding returns it unchanged.
+  // multiplies from the input registers missed the clock. DP-8-QAM keeps q only where |v|^2
+  // shows two inner points, because the outer ring has no common fourth power.
   typedef logic signed [MUL_W-1:0] mul_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef struct packed {
@@ -151,7 +152,7 @@ module pf_foe
   logic v_wide;
   logic w_wide;
   logic w_pair;
-  logic q_pass;
+  logic q_inner_only;
   logic q_wide;
   conj_terms_t [POLS-1:0][P-1:0] v_terms_q;
   sym_block_t v_q;
@@ -159,13 +160,14 @@ module pf_foe
   sym_block_t v_late_q;
   sym_block_t w_next;
   sym_block_t w_q;
+  logic [POLS-1:0][P-1:0] outer_q;  // |v|^2 at or above the inner-pair bound
   square_terms_t [POLS-1:0][P-1:0] q_terms_q;
   sym_block_t q_q;
 
   assign v_wide = pf_wide_v(stage_desc[V_AT+1].cfg.format);
   assign w_wide = stage_desc[V_AT+3].cfg.format == FMT_16QAM;
   assign w_pair = stage_desc[V_AT+3].cfg.format == FMT_BPSK;
-  assign q_pass = stage_desc[V_AT+4].cfg.format == FMT_8QAM;
+  assign q_inner_only = stage_desc[V_AT+4].cfg.format == FMT_8QAM;
   assign q_wide = stage_desc[V_AT+5].cfg.format == FMT_16QAM;
 
   for (genvar o = 0; o < POLS; o++) begin : g_pol
@@ -186,10 +188,9 @@ module pf_foe
         w_terms_q[o][k] <= pf_square_terms(v_q[o][k]);
         v_late_q[o][k] <= v_q[o][k];
         w_q[o][k] <= w_next[o][k];
-        if (q_pass) begin
-          q_terms_q[o][k].re_re <= MUL_W'(w_q[o][k].re) <<< FOE_SQ_SHIFT;
-          q_terms_q[o][k].im_im <= '0;
-          q_terms_q[o][k].re_im <= MUL_W'(w_q[o][k].im) <<< (FOE_SQ_SHIFT - 1);
+        outer_q[o][k] <= pf_outer_pair(w_terms_q[o][k].re_re, w_terms_q[o][k].im_im);
+        if (q_inner_only && outer_q[o][k]) begin
+          q_terms_q[o][k] <= '0;
         end else begin
           q_terms_q[o][k] <= pf_square_terms(w_q[o][k]);
         end
@@ -334,7 +335,7 @@ module pf_foe
   always_comb begin
     freq = '0;
     if (stage_desc[RAMP_AT].cfg.foe_en) begin
-      freq = pf_half_turn(stage_desc[RAMP_AT].cfg.format) ? phase_t'($signed(angle) >>> 1) :
+      freq = (stage_desc[RAMP_AT].cfg.format == FMT_BPSK) ? phase_t'($signed(angle) >>> 1) :
           phase_t'($signed(angle) >>> 2);
     end
   end
@@ -424,12 +425,15 @@ module pf_foe
   assign phi_o = phi_line_q[ROTATE_LAT-1];
 
   // FUNCTIONS
-  function automatic logic pf_half_turn(input pf_format_e format);
-    return (format == FMT_BPSK) || (format == FMT_8QAM);
+  function automatic logic pf_wide_v(input pf_format_e format);
+    return format == FMT_16QAM;
   endfunction
 
-  function automatic logic pf_wide_v(input pf_format_e format);
-    return (format == FMT_8QAM) || (format == FMT_16QAM);
+  // |v|^2 from the square terms, one add and a test of its high bits
+  function automatic logic pf_outer_pair(input mul_t re_re, input mul_t im_im);
+    logic [MUL_W:0] magnitude;
+    magnitude = (MUL_W + 1)'(re_re) + (MUL_W + 1)'(im_im);
+    return magnitude >= (MUL_W + 1)'(2 ** FOE_INNER_PAIR_LOG2);
   endfunction
 
   // a * b as the products of a with three pieces of b

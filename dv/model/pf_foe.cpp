@@ -7,7 +7,7 @@ namespace {
 const int64_t atan_t[14] = {8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1};
 
 // Shifts sv and sw per format
-const int V_SHIFT[4] = {6, 6, 8, 8};
+const int V_SHIFT[4] = {6, 6, 6, 8};
 const int W_SHIFT[4] = {9, 9, 9, 11};
 
 int64_t to_signed16(int64_t a) {
@@ -50,10 +50,13 @@ int64_t Foe::cordic(int64_t x, int64_t y) {
 
 namespace {
 
-// w or q of one polarization's v
+// A DP-8-QAM pair counts only when both points are inner ones, |v|^2 below twice their own
+const int64_t INNER_PAIR = int64_t(1) << 19;
+
+// q of one polarization's v
 Cplx power(int format, const Cplx& v) {
   const Cplx w = sat_rnd(mul(v, v), W_SHIFT[format & 3], 12);
-  if (half_turn(format)) return w;
+  if (format == FMT_8QAM && v.re * v.re + v.im * v.im >= INNER_PAIR) return {};
   return sat_rnd(mul(w, w), W_SHIFT[format & 3], 12);
 }
 
@@ -79,7 +82,7 @@ Cplx Foe::term(int format, const Cplx& y, const Cplx& prev) {
 }
 
 int64_t Foe::frequency_of(int format, int64_t angle) {
-  return shr(angle, half_turn(format) ? 1 : 2);
+  return shr(angle, format == FMT_BPSK ? 1 : 2);
 }
 
 SymBlock Foe::process(const Config& cfg, const SymBlock& y, std::vector<int64_t>& phi) {

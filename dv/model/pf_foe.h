@@ -16,7 +16,7 @@ class Foe {
 
   static int64_t cordic(int64_t x, int64_t y);  // signed 16-bit angle
   // Statistic term of one lane with the format's shifts: w of the sum of both polarizations'
-  // v for DP-BPSK, else the sum of each polarization's w or q.
+  // v for DP-BPSK, else the sum of each polarization's q, DP-8-QAM counting inner pairs only.
   static Cplx term(int format, const Cplx y[2], const Cplx prev[2]);
   // The same with the second polarization silent
   static Cplx term(int format, const Cplx& y, const Cplx& prev);

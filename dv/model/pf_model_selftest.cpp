@@ -138,14 +138,18 @@ void test_foe() {
   const Cplx y{100, 50}, prev{60, -80};  // y * conj(prev) = 2000 + j11000
   check_point(Foe::term(FMT_BPSK, y, prev), {-56, 21}, "BPSK term is w");
   check_point(Foe::term(FMT_QPSK, y, prev), {5, -5}, "QPSK term is q");
-  check_point(Foe::term(FMT_8QAM, y, prev), {-3, 1}, "8-QAM term is w with sv 8");
+  check_point(Foe::term(FMT_8QAM, y, prev), {5, -5}, "8-QAM term is q of an inner pair");
   check_point(Foe::term(FMT_16QAM, y, prev), {0, 0}, "16-QAM term is q with sv 8, sw 11");
 
   // 98304 + j196608 clips v at sv 6 but not at sv 8
   const Cplx outer{384, 384}, outer_prev{384, -128};
   check_point(Foe::term(FMT_BPSK, outer, outer_prev), {-2048, 2047}, "BPSK clipped w");
   check_point(Foe::term(FMT_QPSK, outer, outer_prev), {8, -2048}, "QPSK clipped q");
-  check_point(Foe::term(FMT_8QAM, outer, outer_prev), {-864, 1152}, "8-QAM outer w");
+  check_point(Foe::term(FMT_8QAM, outer, outer_prev), {0, 0}, "8-QAM outer pair left out");
+
+  // Two inner points at level 128 give |v|^2 = 2**18, half the bound
+  const Cplx inner{128, 128}, inner_prev{128, -128};
+  check_point(Foe::term(FMT_8QAM, inner, inner_prev), {512, 0}, "8-QAM inner pair q");
   check_point(Foe::term(FMT_16QAM, outer, outer_prev), {-18, -61}, "16-QAM outer q");
 
   // DP-BPSK squares the sum of both polarizations' v. Sent as x = a + jb, y = ja + b, the
@@ -159,7 +163,7 @@ void test_foe() {
 
   check(Foe::frequency_of(FMT_BPSK, -1001) == -501, "BPSK f = a >>> 1", -501,
         Foe::frequency_of(FMT_BPSK, -1001));
-  check(Foe::frequency_of(FMT_8QAM, 1001) == 500, "8-QAM f = a >>> 1", 500,
+  check(Foe::frequency_of(FMT_8QAM, 1001) == 250, "8-QAM f = a >>> 2", 250,
         Foe::frequency_of(FMT_8QAM, 1001));
   check(Foe::frequency_of(FMT_QPSK, -1001) == -251, "QPSK f = a >>> 2", -251,
         Foe::frequency_of(FMT_QPSK, -1001));
@@ -173,7 +177,7 @@ void test_foe() {
                               {{60, -80}, {100, 50}},
                               {{60, -80}, {100, 50}},
                               {{384, -128}, {384, 384}}};
-  const Cplx expected[4] = {{-392, 21}, {35, -5}, {-21, 1}, {-126, -61}};
+  const Cplx expected[4] = {{-392, 21}, {35, -5}, {35, -5}, {-126, -61}};
   for (int format = 0; format < 4; ++format) {
     Config cfg;
     cfg.format = format;

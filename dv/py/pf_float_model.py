@@ -11,6 +11,8 @@ FORMAT_CODE = {fmt: code for code, fmt in enumerate(FORMATS)}
 RINGS = {"bpsk": [1], "qpsk": [2], "8qam": [2, 10], "16qam": [2, 10, 18]}  # units of level^2
 MOMENT = {"bpsk": 1.0, "qpsk": 2.0, "8qam": 52 / 6, "16qam": 13.2}        # E|a|^4 / E|a|^2 over level^2
 
+INNER_PAIR = 8  # |v|^2 bound of two DP-8-QAM inner points over level^4, twice their own
+
 HUNT, VERIFY, LOCKED = range(3)
 
 
@@ -55,7 +57,7 @@ class Settings:
 
     @property
     def power(self):
-        return 2 if self.format in HALF_TURN else 4
+        return 2 if self.format == "bpsk" else 4
 
     @property
     def lag(self):
@@ -253,6 +255,10 @@ class Receiver:
             # Summed over the outputs before the square, v no longer depends on how a unitary
             # filter mixes the two streams, so a CMA output that mixes them keeps the tone.
             statistic = np.sum(np.sum(v, axis=0) ** 2)
+        elif cfg.format == "8qam":
+            # Only pairs of inner points have a common fourth power, so the outer ring is left out
+            inner = np.abs(v) ** 2 < INNER_PAIR * cfg.sym_level ** 4
+            statistic = np.sum(np.where(inner, v ** 4, 0))
         else:
             statistic = np.sum(v ** cfg.power)
         self.foe_average += (statistic - self.foe_average) / 2 ** cfg.foe_alpha

@@ -90,7 +90,7 @@ module pf_foe_tb;
     int sw;
     int c;
     c = int'(desc.ctx);
-    sv = (desc.cfg.format == FMT_8QAM || desc.cfg.format == FMT_16QAM) ? 8 : 6;
+    sv = (desc.cfg.format == FMT_16QAM) ? 8 : 6;
     sw = (desc.cfg.format == FMT_16QAM) ? 11 : 9;
     result.seq = desc.seq;
     if (desc.restart) begin
@@ -127,8 +127,11 @@ module pf_foe_tb;
           value_t q;
           w = square(v[o], sw);
           q = square(w, sw);
-          stat_re += half_turn(desc.cfg.format) ? w.re : q.re;
-          stat_im += half_turn(desc.cfg.format) ? w.im : q.im;
+          // DP-8-QAM takes inner pairs only
+          if (desc.cfg.format == FMT_8QAM && v[o].re * v[o].re + v[o].im * v[o].im >= (1 << 19))
+            q = '{0, 0};
+          stat_re += q.re;
+          stat_im += q.im;
         end
       end
     end
@@ -143,7 +146,7 @@ module pf_foe_tb;
       mean_re = avg_re[c] >>> desc.cfg.foe_alpha;
       mean_im = avg_im[c] >>> desc.cfg.foe_alpha;
       if (mean_re != 0 || mean_im != 0) begin
-        freq = cordic(mean_re, mean_im) >>> (half_turn(desc.cfg.format) ? 1 : 2);
+        freq = cordic(mean_re, mean_im) >>> ((desc.cfg.format == FMT_BPSK) ? 1 : 2);
       end
     end
     for (int k = 0; k < P; k++) begin

@@ -28,8 +28,9 @@ configuration.
   or radius-directed LMS, chosen per context. DP-BPSK keeps the constraint in
   every mode. An update formed from block `n` applies exactly at block
   `n + D`, with `D` following the context's share.
-- Feed-forward frequency estimate (second power for the half-turn formats,
-  fourth power for the others) with an average that keeps its fraction bits,
+- Feed-forward frequency estimate (second power for DP-BPSK, fourth power
+  for the others, of the inner pairs only for DP-8-QAM) with an average that
+  keeps its fraction bits,
   and blind phase search with unwrap per polarization over the format's
   symmetry angle.
 - Pilot frame hunt over every frame position, polarization-swap detection and
