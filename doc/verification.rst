@@ -203,13 +203,22 @@ bit-exact against the bit-exact model throughout.
   against others, and each half turn left that way was corrected as a slip
   within two pilot periods. DP-16-QAM still has 4 bit errors between lock
   and the first step (symbols 1332, 1725, 1883 and 2093), and the
-  floating-point model has errors at 1883 and 2093 as well, so its failure
-  is the DP-16-QAM accuracy after lock and not in the pilot unit. Its source
-  clips 6.5% of the samples at the ADC. At 60 instead of 71.6 RMS (2%
-  clipped) the floating-point model keeps only an error just after lock and
-  loses those at 1883 and 2093, which points at the clipping. The bit-exact
-  model's fixed shifts assume the recommended level, so it was not compared
-  at 60 RMS.
+  floating-point model has errors at 1883 and 2093 as well. The cause is
+  the frequency estimate and not the ADC clipping (6.5% of the samples at
+  71.6 RMS). With no frequency offset in the channel, the fourth-power
+  statistic's self-noise moves the estimate by up to 16 mrad per symbol
+  after the first 1,000 symbols, and the min build's 8 test phases per
+  quarter turn leave the phase search no margin for the ramp. With
+  ``foe_en`` clear neither model has an error, at 71.6 RMS or at 44.7 RMS
+  (``L`` = 20 ADC units, no clipping). At 44.7 RMS the errors remain with
+  the estimate on (floating-point 2, bit-exact 1), so a lower source level
+  is not a cure and the test keeps its level. Two statistics were tried in
+  the floating-point model. The fourth power of inner pairs alone, as for
+  DP-8-QAM, leaves 68 errors at 71.6 RMS, because a sixteenth of the lanes
+  carries it and the estimate still reaches 33 mrad per symbol. The inner,
+  inner-corner and corner pairs together leave none at 71.6 RMS but 1 at
+  44.7 RMS. Neither went into the specification, and the test stays a
+  known failure.
 - ``format_reconfig`` sent the old format for the first six blocks of the
   DP-BPSK generation, because the channel changed format only after the
   commit had been applied and read back. CMA with the DP-BPSK radius and step
@@ -444,12 +453,13 @@ case below was worked in the two models and then confirmed in the engine.
        18 degrees wide, in steps of 22.5 degrees (8 test phases over a half
        turn) on the min build and 11.25 degrees on the default build. With
        the estimate off neither model shows an error in 371,460 bits.
-     - ``foe_alpha`` = 10 is recommended for every format. This removes the
-       default build's errors at ``D = 8*groups`` but not at ``12*groups``,
-       and not the min build's: even at ``foe_alpha`` = 14 the estimate
-       keeps a bias of about 5 mrad per symbol after 8,192 blocks. Not
-       fixed, because the statistic and the number of test phases are not
-       part of the adaptation.
+     - ``foe_alpha`` = 10 is recommended for every format, and the
+       DP-8-QAM statistic is the fourth power of inner pairs only (frequency
+       offset in the interface specification). The floating-point estimate
+       then stays within 4.3 mrad per symbol on the min build (28 mrad
+       before), and no DP-8-QAM context of the three builds has an error in
+       either model or in the engine (``formats_shares``,
+       ``formats_shares_min``, ``formats_shares_max``).
    * - ``channel-ranges``: DP-16-QAM at 4 slots and 100 kHz SOP rotation
        in both models
      - The update period. At one group the tap loop lags by ``D + U/2``

@@ -117,11 +117,9 @@ PF_TB_FORMAT_TESTS := formats_shares formats_shares_min formats_shares_max slips
   multi_context_isolation_formats update_delay_corner commit_share_format_stalled format_registers
 TESTS += $(PF_TB_FORMAT_TESTS) vector_run_example
 
-# Known failures, each listed with its reason in the README: DP-8-QAM keeps bit
-# errors after lock in the format tests of the default and min builds, and
-# DP-16-QAM has bit errors before the first slip. Every one of them is bit-exact
-# against the model.
-KNOWN_FAIL += formats_shares formats_shares_min slips_formats
+# Known failure, listed with its reason in the README: DP-16-QAM has bit errors
+# before the first slip, bit-exact against the model.
+KNOWN_FAIL += slips_formats
 
 # PILOT PAIR WRAP AND FREQUENCY AVERAGE COMMIT
 # pilot_pair_wrap restarts with the pilot pair at frame positions N-1 and 0. foe_alpha_commit
