@@ -241,8 +241,8 @@ module pf_egress_checks
                                    (ENTRY_W'(occ_q[c]) == ENTRY_W'(wr_ptr_q[c] - rd_ptr_q[c])))
     `PF_ASSERT(egress_ref_a, (occ_q[c] == ref_count_q[c]) && (rd_ptr_q[c] == ref_head_q[c]))
     `PF_ASSERT(egress_head_a,
-               ((head_valid_q[c] || from_ram[c]) |-> (occ_q[c] != '0)) &&
-                              !(head_valid_q[c] && from_ram[c]))
+               (!(head_valid_q[c] || from_ram[c]) || (occ_q[c] != '0)) &&
+               !(head_valid_q[c] && from_ram[c]))
     for (genvar i = 0; i < EGRESS_DEPTH; i++) begin : g_entry
       logic [ENTRY_W-1:0] slot;
       logic [ENTRY_W-1:0] next_slot;
