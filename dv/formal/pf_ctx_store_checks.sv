@@ -26,6 +26,8 @@ module pf_ctx_store_checks
 
   localparam int unsigned PtrW = $clog2(PENDING);
 
+  typedef logic [PtrW-1:0] ptr_t;
+
   localparam logic signed [TAP_STORE_W-1:0] TapOne = TAP_STORE_W'(1) << (TAP_ONE_SHIFT + TAP_GUARD);
   localparam logic signed [TAP_STORE_W-1:0] TapMax = {1'b0, {(TAP_STORE_W - 1) {1'b1}}};
   localparam logic signed [TAP_STORE_W-1:0] TapMin = {1'b1, {(TAP_STORE_W - 1) {1'b0}}};
@@ -234,8 +236,10 @@ module pf_ctx_store_checks
         ring_ok[c] &= full || (pend_valid_q[c][k] == (offset < count));
         if (pend_valid_q[c][k]) begin
           gen_ok[c] &= pend_gen_q[c][k] == ctx_gen_q[c];
+          // Cast the next slot to the unsigned type. A size cast keeps the sign
+          // of k + 1, so the upper half of the slots would read a negative index.
           if (32'(offset) + 1 < (full ? PENDING : 32'(count))) begin
-            order_ok[c] &= seq_after(pend_target_q[c][PtrW'(k+1)], pend_target_q[c][k]);
+            order_ok[c] &= seq_after(pend_target_q[c][ptr_t'(k+1)], pend_target_q[c][k]);
           end
         end
       end
