@@ -514,6 +514,18 @@ logic stages and pads the rest of the budget with registers.
 The FFE holds no per-context state. Taps and the extended samples come with
 the block from ``pf_ctx_store``.
 
+Stage 2 holds the FFE's worst path in synthesis of the unit alone, -85 ps at
+425 MHz (``make synth-unit UNIT=pf_ffe``). It runs from a sample register,
+which feeds the partial products of many multipliers, through the adder tree
+and its carry chain. Two other forms came out slower, and we kept this one:
+
+- a window register in every lane, kept apart from its neighbours (-223 ps)
+- the products split at the middle of the sample, with the high and low sums
+  added in the accumulator (-235 ps)
+
+In both, synthesis judged the stage met by its own layout estimate and built
+the last carry chain as a ripple, which its timing report then finds late.
+
 Pilot unit
 ----------
 
