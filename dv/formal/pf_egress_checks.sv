@@ -159,8 +159,9 @@ module pf_egress_checks
     end
   end
 
-  // An owner with a live block at the start of its cycle, and its ready bit
-  // high in that cycle and the one before, transfers in it
+  // An owner whose reference queue has a block at the head that no soft
+  // reset has flushed, with its ready bit high in its cycle and the one
+  // before, transfers in that cycle
   logic [CONTEXTS-1:0] ready_seen_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -194,7 +195,7 @@ module pf_egress_checks
     `PF_ASSERT(egress_empty_a, queue_empty_o[c] == (ref_count_q[c] == '0))
     `PF_ASSERT(egress_owned_transfer_a,
                (owns_now[c] && m_axis_tready_i[c] && ready_seen_q[c] && (ref_count_q[c] != '0) &&
-                !head_flushed[c] && (keep_gen_i[c] == keep_q[c])) |-> transfer_o[c])
+                !head_flushed[c]) |-> sent[c])
 
     // No blocking by other contexts
     `PF_ASSERT(egress_no_block_a, (behaved_q[c] && !(arrive[c] && !owns_next[c])) |-> !full_drop[c])
