@@ -538,11 +538,13 @@ Egress
 
 ``pf_egress`` holds ``EGRESS_DEPTH`` blocks per context. The LLRs of every
 queued block sit in one RAM, and TUSER, generation and flushed mark sit in
-flops. Each context also keeps its head block's LLRs in a head register, or
-takes them from the RAM output in the cycle after a refill read, so that any
-context can present its head in any cycle. A context that transfers reads its
-next block at once. A context whose head register is empty after a dropped
-stale head goes first and is served within ``CONTEXTS`` cycles.
+flops. Each context also keeps the LLRs of its oldest block not flushed by a
+soft reset in a head register, or takes them from the RAM output in the cycle
+after a refill read, so that any context can present its head in any cycle.
+A context that transfers reads its next block at once, and this is the only
+refill read, so reads never wait for each other. An arrival goes to the head
+register when only flushed blocks are queued ahead of it, so the block after
+the last dropped one is held at once.
 
 The owner of each egress cycle comes from the scheduler through a delay line
 of ``EGRESS_OWN_DELAY`` cycles. The ready bits are registered (``ready_q``),

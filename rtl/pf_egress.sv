@@ -65,10 +65,10 @@ module pf_egress
   end
 
   // QUEUE STATE
-  // The LLRs of every queued block sit in the RAM. The head block's LLRs are
-  // also held in a register per context, or come straight from the RAM output
-  // in the cycle after a refill read, so that every context can present its
-  // head in any cycle.
+  // The LLRs of every queued block sit in the RAM. The LLRs of the oldest
+  // block not flushed by a soft reset are also held in a register per
+  // context, or come straight from the RAM output in the cycle after a refill
+  // read, so that every context can present its head in any cycle.
   logic [  CONTEXTS-1:0][     ENTRY_W-1:0]              rd_ptr_q;
   logic [  CONTEXTS-1:0][     ENTRY_W-1:0]              wr_ptr_q;
   logic [  CONTEXTS-1:0][       OCC_W-1:0]              occ_q;
@@ -243,51 +243,30 @@ module pf_egress
   end
 
   // REFILL READS
-  // The context that transfers reads its next block at once, so a context
-  // holding every egress cycle sends a beat in each. A context whose head
-  // register is empty for another reason, which only follows a dropped stale
-  // head, goes first. It is served within CONTEXTS cycles, and a transferring
-  // context it displaces loses one cycle.
-  logic [CONTEXTS-1:0] need;
-  logic [CONTEXTS-1:0] need_grant;
-  logic                need_any;
+  // The context that transfers reads its next block at once, which is the
+  // only read the queues need. The first block queued after a soft reset is
+  // loaded into the head register on arrival, so it needs no read once the
+  // flushed blocks ahead of it are dropped. A transfer in the cycle of a soft
+  // reset reads nothing, because its next block is flushed.
   logic                xfer_refill;
   logic                ram_re;
   logic [  RAM_AW-1:0] ram_raddr;
   logic [   CTX_W-1:0] fill_ctx;
   logic [ ENTRY_W-1:0] fill_slot;
 
-  for (genvar c = 0; c < CONTEXTS; c++) begin : g_need
-    assign need[c] = (occ_q[c] != '0) && !stale[c] && !head_valid_q[c] && !from_ram[c];
-  end
-
-  // Per-context refill terms come from registers, so only the grant is late
-  logic [CONTEXTS-1:0] refill_more;  // a block behind the head
+  // Per-context refill terms are early, so only the grant is late
+  logic [CONTEXTS-1:0] refill_more;  // a live block behind the head
 
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_more
-    assign refill_more[c] = occ_q[c] > OCC_W'(1);
+    assign refill_more[c] = (occ_q[c] > OCC_W'(1)) && !keep_moved[c];
   end
 
-  assign need_any    = need != '0;
-  assign need_grant  = need & (~need + CONTEXTS'(1));
-  assign xfer_refill = |(sent & refill_more) && !need_any;
-  assign ram_re      = need_any || xfer_refill;
+  assign xfer_refill = |(sent & refill_more);
+  assign ram_re      = xfer_refill;
+  assign fill_ctx    = sel_ctx;
+  assign fill_slot   = rd_ptr_q[sel_ctx] + ENTRY_W'(1);
 
-  always_comb begin
-    fill_ctx  = '0;
-    fill_slot = '0;
-    if (need_any) begin
-      for (int c = 0; c < CONTEXTS; c++) begin
-        fill_ctx |= need_grant[c] ? CTX_W'(c) : '0;
-        fill_slot |= need_grant[c] ? rd_ptr_q[c] : '0;
-      end
-    end else begin
-      fill_ctx  = sel_ctx;
-      fill_slot = rd_ptr_q[sel_ctx] + ENTRY_W'(1);
-    end
-  end
-
-  assign ram_raddr = {fill_ctx, fill_slot};
+  assign ram_raddr   = {fill_ctx, fill_slot};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -318,14 +297,18 @@ module pf_egress
 
   // QUEUE UPDATE
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_queue
+    logic                  tail_flushed;
     logic                  bypass;
     logic                  head_load;
     logic                  head_valid_d;
     logic [OUT_DATA_W-1:0] head_q;
 
-    // A block becomes the head at once when the queue is empty after this
-    // cycle's departure.
-    assign bypass = push[c] && ((occ_q[c] == '0) || (leave[c] && (occ_q[c] == OCC_W'(1))));
+    // An arrival goes to the head register when no live block is queued ahead
+    // of it after this cycle, even behind flushed blocks still to be dropped.
+    // A flushed head leaves without clearing the register.
+    assign tail_flushed = (occ_q[c] != '0) && flushed_q[c][wr_ptr_q[c]-ENTRY_W'(1)];
+    assign bypass = push[c] && ((occ_q[c] == '0) || keep_moved[c] || tail_flushed ||
+                                (leave[c] && (occ_q[c] == OCC_W'(1))));
 
     always_comb begin
       head_load    = 1'b0;
@@ -333,7 +316,7 @@ module pf_egress
       if (bypass) begin
         head_load    = 1'b1;
         head_valid_d = 1'b1;
-      end else if (leave[c]) begin
+      end else if (sent[c] || keep_moved[c]) begin
         head_valid_d = 1'b0;
       end else if (from_ram[c]) begin
         head_load    = 1'b1;
@@ -417,6 +400,7 @@ module pf_egress
     `PF_ASSERT(occupancy_a, occ_q[c] <= FULL)
     `PF_ASSERT_NEVER(head_twice_a, head_valid_q[c] && from_ram[c])
     `PF_ASSERT_NEVER(head_lost_a, head_valid_q[c] && (occ_q[c] == '0))
+    `PF_ASSERT(head_held_a, ((occ_q[c] != '0) && !stale[c]) |-> (head_valid_q[c] || from_ram[c]))
     `PF_ASSERT(pointers_a, occ_q[c][ENTRY_W-1:0] == (wr_ptr_q[c] - rd_ptr_q[c]))
     `PF_ASSERT(
         beat_held_a,

@@ -328,6 +328,10 @@ module pf_egress_formal
         flushed_held: assert (flushed_q[c] <= held_q[c]);
         head_held: assert (!(u_dut.head_valid_q[c] || u_dut.from_ram[c]) || (occ[c] != '0));
         head_once: assert (!(u_dut.head_valid_q[c] && u_dut.from_ram[c]));
+        head_live: assert (!u_dut.head_valid_q[c] || (occ[c] > flushed_q[c]));
+        read_live: assert (!u_dut.from_ram[c] || ((flushed_q[c] == '0) && (occ[c] != '0)));
+        live_held: assert ((occ[c] <= flushed_q[c]) || u_dut.head_valid_q[c] ||
+            ((flushed_q[c] == '0) && u_dut.from_ram[c]));
         tail_seq: assert ((occ[c] == '0) || (arrived_q[c] &&
             (u_dut.tuser_q[c][ENTRY_W'(wr_ptr[c] - 1'b1)][LLR_COUNT_W+:SEQ_W] <= last_seq_q[c])));
         sent_seq: assert (!sent_q[c] || (arrived_q[c] && (sent_seq_q[c] <= last_seq_q[c])));
@@ -373,7 +377,7 @@ module pf_egress_formal
           (u_dut.tuser_q[x_ctx_q][x_slot_q] == x_tuser_q) &&
           (u_dut.flushed_q[x_ctx_q][x_slot_q] == x_flushed_q) && (x_ram[3:0] == x_llr_q)));
       tracked_head: assert (!(x_in_q && u_dut.head_valid_q[x_ctx_q] &&
-          (rd_ptr[x_ctx_q] == x_slot_q)) || (head_llr[x_ctx_q] == x_llr_q));
+          (x_offset == flushed_q[x_ctx_q])) || (head_llr[x_ctx_q] == x_llr_q));
       tracked_read: assert (!(x_in_q && u_dut.from_ram[x_ctx_q] && (rd_ptr[x_ctx_q] == x_slot_q)) ||
           (ram_rdata[3:0] == x_llr_q));
     end
