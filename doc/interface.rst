@@ -726,11 +726,14 @@ was in force at that slot. In each cycle:
 3. Otherwise, if the owner's queue holds a block, it is presented.
 4. Otherwise ``m_axis_tvalid_o`` is low.
 
-For these rules a queue holds a block once its head block can be read out.
-The queue memory serves one read per cycle, so the next block of a context
-whose head was dropped by a soft reset, and the next block of a context with
-more than one block queued that transfers while such a read waits, can count
-as held one or more cycles late.
+For these rules a queue holds a block in cycle ``t`` when the block was
+written to the queue in cycle ``t - 1`` or earlier and every block written
+to that queue before it has left it in cycle ``t - 1`` or earlier, by a
+transfer or a soft-reset drop. A block dropped on arrival is never written.
+A held block stays held until it transfers, also in the cycle in which a
+soft reset reaches the egress queues. From the next cycle on, the blocks
+written before the soft reset are no longer held, and they are dropped at
+the head one per cycle.
 
 A beat transfers in a cycle in which ``m_axis_tvalid_o`` and the ready bit
 of ``m_axis_tdest_o`` in that same cycle are both high. A beat that does not
