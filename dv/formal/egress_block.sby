@@ -5,7 +5,7 @@ cover
 [options]
 proof: mode prove
 cover: mode cover
-cover: depth 60
+cover: depth 80
 
 [engines]
 proof: abc pdr
