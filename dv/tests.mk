@@ -132,8 +132,7 @@ TESTS += pilot_pair_wrap foe_alpha_commit
 
 # EGRESS RULE, PROPERTIES AND COVER POINTS
 # The egress tests check the changed egress rule (selection from the ready bits
-# of the cycle before, no path from m_axis_tready_i to the m_axis outputs), and
-# fail until the engine follows it.
+# of the cycle before, no path from m_axis_tready_i to the m_axis outputs).
 PF_TB_EGRESS_TESTS := egress_ready_fall egress_ready_rise egress_4_28 egress_soft_reset_presented egress_valid_fall
 $(foreach t,props_formats_soft_reset settings_sweep generation_wrap $(PF_TB_EGRESS_TESTS),\
   $(eval $(call pf_tb_test,$(t),$(t),rtl/pf_build_min.f)))
@@ -149,8 +148,10 @@ $(eval $(call pf_tb_test,slips_data_symbol,slips_data_symbol,rtl/pf_build_min.f,
 TESTS += slips_data_symbol
 
 # Known failures: restarting commits past the eighth generation drop every block of the context
-# at egress, and the egress tests wait for the engine to follow the registered-ready rule.
-KNOWN_FAIL += generation_wrap $(PF_TB_EGRESS_TESTS)
+# at egress. In egress_ready_fall context 0 owns only cycles in which its toggled ready bit is high
+# after a low one, and its queue never holds a second block, so its ready bit never falls after a
+# selection.
+KNOWN_FAIL += generation_wrap egress_ready_fall
 
 # MODEL SELF-CHECK
 .PHONY: pf_model_selftest
