@@ -570,7 +570,8 @@ no input reaches an output of the unit in the same cycle.
    * - ``m_axis_tready_i`` to registers
      - one AND per context, pointer and occupancy update, refill address
    * - ``desc_i`` to registers
-     - arrival decode, generation window, full test, queue write
+     - arrival decode, full test, queue write, and the generation window
+       into the pointers and the head register
 
 The transfer, overflow and reset-drop events are registered before they
 leave the unit, so the counters in ``pf_regs`` see each of them one cycle

@@ -207,6 +207,7 @@ module pf_egress
   logic [CONTEXTS-1:0]      arrive;
   logic [CONTEXTS-1:0]      arrive_stale;
   logic [CONTEXTS-1:0]      push;
+  logic [CONTEXTS-1:0]      room;  // arrival with a free entry, of any generation
   logic [CONTEXTS-1:0]      leave;
   logic [CONTEXTS-1:0]      full_drop;
   logic [CONTEXTS-1:0][1:0] stale_drop;
@@ -217,10 +218,14 @@ module pf_egress
   logic unused_cfg;
   assign unused_cfg = ^desc_i.cfg;
 
+  // Entries and the RAM are written on every arrival with room, stale or not,
+  // to keep the generation compare off the write enables. A stale arrival
+  // writes a free entry only, which stays free.
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_arrive
     assign arrive[c]        = desc_i.valid && (desc_i.ctx == CTX_W'(c));
     assign arrive_stale[c]  = arrive[c] && older(desc_i.gen, keep_gen_i[c]);
-    assign push[c]          = arrive[c] && !arrive_stale[c] && (occ_q[c] != FULL);
+    assign room[c]          = arrive[c] && (occ_q[c] != FULL);
+    assign push[c]          = room[c] && !arrive_stale[c];
     assign full_drop[c]     = arrive[c] && !arrive_stale[c] && (occ_q[c] == FULL);
     assign leave[c]         = sent[c] || stale[c];
     assign stale_drop[c]    = 2'(arrive_stale[c]) + 2'(stale[c]);
@@ -287,7 +292,7 @@ module pf_egress
       .DEPTH(RAM_DEPTH)
   ) u_llr_ram (
       .clk_i  (clk_i),
-      .we_i   (desc_i.valid && (push != '0)),
+      .we_i   (desc_i.valid && (room != '0)),
       .waddr_i({desc_i.ctx, wr_ptr_q[desc_i.ctx]}),
       .wdata_i(llr_i),
       .re_i   (1'b1),
@@ -347,7 +352,7 @@ module pf_egress
     end
 
     always_ff @(posedge clk_i) begin
-      if (push[c]) begin
+      if (room[c]) begin
         tuser_q[c][wr_ptr_q[c]] <= tuser_in;
         gen_q[c][wr_ptr_q[c]]   <= desc_i.gen;
       end
@@ -358,7 +363,7 @@ module pf_egress
 
     always_comb begin
       flushed_d = flushed_q[c] | {EGRESS_DEPTH{keep_moved[c]}};
-      if (push[c]) begin
+      if (room[c]) begin
         flushed_d[wr_ptr_q[c]] = 1'b0;
       end
     end
