@@ -610,11 +610,13 @@ Egress
 
 ``pf_egress`` holds ``EGRESS_DEPTH`` blocks per context. The LLRs of every
 queued block sit in one RAM, and TUSER, generation and flushed mark sit in
-flops. Each context also keeps its head block's LLRs in a head register, or
-takes them from the RAM output in the cycle after a refill read, so that any
-context can present its head in any cycle. A context that transfers reads its
-next block at once. A context whose head register is empty after a dropped
-stale head goes first and is served within ``CONTEXTS`` cycles.
+flops. Each context also keeps the LLRs of its oldest block not flushed by a
+soft reset in a head register, or takes them from the RAM output in the cycle
+after a refill read, so that any context can present its head in any cycle.
+A context that transfers reads its next block at once, and this is the only
+refill read, so reads never wait for each other. An arrival goes to the head
+register when only flushed blocks are queued ahead of it, so the block after
+the last dropped one is held at once.
 
 The owner of each egress cycle comes from the scheduler through a delay line
 of ``EGRESS_OWN_DELAY`` cycles. The ready bits are registered (``ready_q``),
@@ -640,7 +642,8 @@ no input reaches an output of the unit in the same cycle.
    * - ``m_axis_tready_i`` to registers
      - one AND per context, pointer and occupancy update, refill address
    * - ``desc_i`` to registers
-     - arrival decode, generation window, full test, queue write
+     - arrival decode, full test, queue write, and the generation window
+       into the pointers and the head register
 
 The transfer, overflow and reset-drop events are registered before they
 leave the unit, so the counters in ``pf_regs`` see each of them one cycle

@@ -1641,10 +1641,16 @@ task automatic test_egress_ready_fall();
   channel_start(0, 4, 1 << 20, SOURCE_RANDOM, 1);
   channel_start(1, 4, 1 << 20, SOURCE_RANDOM, 2);
   rule_start(1'b1);
+  // Every offset of the toggle against the calendar, because the owned
+  // cycles of one group fall at one phase of each period
   for (int period = 1; period <= 4; period++) begin
     sink_period[0] = period;
-    wait_cycles(400);
+    for (int phase = 0; phase < 2 * period; phase++) begin
+      sink_phase[0] = phase;
+      wait_cycles(100);
+    end
   end
+  sink_phase[0] = 0;
   rule_on = 1'b0;
   for (int c = 0; c < 2; c++) ch_left[c] = 0;
   drain_and_account(1'b1);
