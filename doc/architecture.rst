@@ -542,12 +542,57 @@ recurrences are kept apart, so that each closes in its own stage:
 - Stage 1 holds the frame counters and the hunt table. The table stores, by
   symbol time, the sector pair of each lane and the run of hits (the pair
   equal to the pair one period earlier), saturating at ``LOCK_HITS``. Both
-  depend on the input stream alone.
-- Stage 2 holds the lock state: HUNT, VERIFY or LOCKED, the pilot position,
-  swap, rotations, slip candidates, the bad-frame count and a first pilot
-  waiting for its pair in the next block.
+  depend on the input stream alone. Stage 1 also reads the lock state of the
+  block's context.
+- Stage 2 holds the lock state update and its write. The state is HUNT,
+  VERIFY or LOCKED, the pilot position, swap, rotations, slip candidates,
+  the bad-frame count and a first pilot waiting for its pair in the next
+  block.
 - Stage 3 swaps and rotates the streams lane by lane and registers the pilot
   mask and the lock bit.
+
+The lock state is read a stage ahead of its update, so that the context
+select is outside the loop. One context can own every slot, so the block one
+cycle ahead may be of the same context, and it writes its state only at the
+end of the cycle in which the next block reads. Stage 1 flags such a block,
+and stage 2 then takes the state of the block ahead from a register on the
+update's output instead of the read. A restart takes the initial state in
+stage 1. The context of the read is decoded at the input into a register of
+its own, because the context that selects the frame counters and the table
+is already heavily loaded.
+
+Every bit of the pilot positions and of the hunt count feeds a compare in each
+of the ``P`` lanes. We make these compares against both the read and the
+forwarded state and select only their results, because a select on the
+state itself drives those loads from one gate. The lanes of a block hold
+distinct positions, so at most one lane matches each pilot, and the pilot
+quadrants and the second pilot's lane are selected with AND-OR logic instead
+of a priority chain.
+
+The unit alone meets 425 MHz with 191 ps to spare, 92,742 cells and
+14,928 um2 (``make synth-unit UNIT=pf_pilot``). The worst path is then the
+hunt table write in stage 1. The forms we tried on the way, each measured
+with the same target, were slower:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Form
+     - Worst setup slack
+   * - state read in stage 2
+     - -47 ps, the state select into the loop
+   * - state read in stage 1 with the stage 1 context
+     - -52 ps, forwarding select into the loop
+   * - as above, with the read decoded at the input
+     - +17 ps, forwarding select into the loop
+   * - compares on both states, priority pilot selects
+     - +4 ps, forwarded pilot position into the loop
+   * - state selected first, AND-OR pilot selects
+     - -64 ps, frame position sum in stage 1
+
+Synthesis of this unit moves by more than 100 ps between small changes of
+the logic. The last row shows it for the frame position sums, which none of
+these forms changed.
 
 A score of the specification counts hits at one frame position in
 consecutive HUNT frames, and every position is new in the first HUNT frame.

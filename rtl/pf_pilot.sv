@@ -233,13 +233,62 @@ module pf_pilot
     position_before_1_q <= frame.last_position;
   end
 
-  // STAGE 2: LOCK LOOP
+  // STAGE 1: LOCK STATE READ
+  // The lock state is read in stage 1 to keep the context select out of the
+  // loop. The block in stage 2 writes its state only at the end of the cycle,
+  // so a block of the same context right behind it takes that block's new
+  // state from a register instead of the read.
   lock_state_t [CONTEXTS-1:0] state_q;
+  logic [CONTEXTS-1:0] read_select_q;
+  lock_state_t state_read_d;
+  lock_state_t state_read_q;
+  lock_state_t state_last_q;
+  logic forward_d;
+  logic forward_q;
 
+  // The context is decoded at the input into a register of its own, to keep
+  // this select off the context that drives the frame and table reads.
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      read_select_q[c] <= (desc_i.ctx == CTX_W'(c));
+    end
+  end
+
+  always_comb begin
+    state_read_d = '0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (read_select_q[c]) begin
+        state_read_d = state_read_d | state_q[c];
+      end
+    end
+    if (desc_at[1].restart) begin
+      state_read_d = LOCK_INIT;
+      state_read_d.hunt_left = hunt_length(desc_at[1].cfg.pilot_period);
+    end
+    forward_d = desc_at[2].valid && !desc_at[1].restart && (desc_at[2].ctx == desc_at[1].ctx);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forward_q <= 1'b0;
+    end else begin
+      forward_q <= forward_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    state_read_q <= state_read_d;
+  end
+
+  // STAGE 2: LOCK LOOP
   lock_state_t current;
   lock_state_t next;
   position_t period;
   logic pilots_on;
+  lock_state_t [1:0] source;  // read and forwarded state
+  logic [1:0][P-1:0] pilot_match;
+  logic [1:0][P-1:0] next_match;
+  logic [1:0][P-1:0] hunt_done;
   logic [P-1:0] at_first;
   logic [P-1:0] at_second;
   logic [P-1:0] reached;
@@ -266,18 +315,25 @@ module pf_pilot
   always_comb begin
     period = desc_at[2].cfg.pilot_period;
     pilots_on = (period != '0);
-    current = state_q[desc_at[2].ctx];
-    if (desc_at[2].restart) begin
-      current = LOCK_INIT;
-      current.hunt_left = hunt_length(period);
-    end
+    current = forward_q ? state_last_q : state_read_q;
 
     // Pilot lanes and lanes that may lock
+    // The lane compares are made against both sources and the results are
+    // selected, which keeps the wide fanout of the pilot positions and the
+    // hunt count off the forwarding select.
+    source = {state_last_q, state_read_q};
+    for (int side = 0; side < 2; side++) begin
+      for (int lane = 0; lane < P; lane++) begin
+        pilot_match[side][lane] = (position_1_q[lane] == source[side].pilot_pos);
+        next_match[side][lane]  = (position_1_q[lane] == source[side].pilot_next);
+        hunt_done[side][lane]   = (source[side].hunt_left <= HUNT_W'(lane));
+      end
+    end
     for (int lane = 0; lane < P; lane++) begin
-      at_first[lane] = pilots_on && (position_1_q[lane] == current.pilot_pos);
-      at_second[lane] = pilots_on && (position_1_q[lane] == current.pilot_next);
+      at_first[lane] = pilots_on && pilot_match[forward_q][lane];
+      at_second[lane] = pilots_on && next_match[forward_q][lane];
       reached[lane] = pilots_on && (current.state == LOCK_HUNT) && run_full_1_q[lane]
-          && (current.hunt_left <= HUNT_W'(lane));
+          && hunt_done[forward_q][lane];
     end
 
     lane_before = {position_1_q[P-2:0], position_before_1_q};
@@ -293,23 +349,20 @@ module pf_pilot
     end
 
     // Pilot pair quadrants
-    have_first  = current.first_valid;
-    first_quad  = current.first_quad;
-    have_second = 1'b0;
+    // The lanes of a block hold distinct positions, so at most one lane
+    // matches each pilot and the selects are AND-OR rather than priority.
+    first_quad  = '0;
     second_lane = '0;
     second_quad = '0;
     for (int lane = 0; lane < P; lane++) begin
-      if (at_first[lane]) begin
-        have_first = 1'b1;
-        first_quad = quad_1_q[lane];
-      end
+      first_quad  = first_quad | (at_first[lane] ? quad_1_q[lane] : '0);
+      second_lane = second_lane | (at_second[lane] ? LANE_W'(lane) : '0);
+      second_quad = second_quad | (at_second[lane] ? quad_1_q[lane] : '0);
     end
-    for (int lane = 0; lane < P; lane++) begin
-      if (at_second[lane]) begin
-        have_second = 1'b1;
-        second_lane = LANE_W'(lane);
-        second_quad = quad_1_q[lane];
-      end
+    have_first  = current.first_valid || (at_first != '0);
+    have_second = (at_second != '0);
+    if (at_first == '0) begin
+      first_quad = current.first_quad;
     end
     stream_first = current.swap ? {first_quad[0], first_quad[1]} : first_quad;
     stream_second = current.swap ? {second_quad[0], second_quad[1]} : second_quad;
@@ -440,6 +493,10 @@ module pf_pilot
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    state_last_q <= next;
+  end
+
   // Per-lane correction and pilot mask
   sym_block_t sym_2_q;
   logic [P-1:0] lane_swap_2_q;
@@ -525,5 +582,6 @@ module pf_pilot
                            <= 1))
   `PF_ASSERT(HuntOnlyWithPilots, (desc_at[2].valid && !pilots_on) |-> (next.state == LOCK_HUNT))
   `PF_ASSERT_KNOWN(StateKnown, state_q)
+  `PF_ASSERT_KNOWN_IF(CurrentKnown, current, desc_at[2].valid)
 
 endmodule
