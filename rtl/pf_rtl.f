@@ -12,6 +12,11 @@ rtl/pf_ctx_store.sv
 rtl/pf_ffe_lane.sv
 rtl/pf_ffe.sv
 rtl/pf_adapt_cma.sv
+rtl/pf_adapt_delay.sv
+rtl/pf_adapt_dd.sv
+rtl/pf_adapt_grad.sv
+rtl/pf_adapt_bank.sv
+rtl/pf_adapt_step.sv
 rtl/pf_adapt.sv
 rtl/pf_cordic.sv
 rtl/pf_foe.sv

@@ -1,0 +1,124 @@
+// Scales the gradients by the step size into rounded, saturated tap updates.
+
+`include "pf_assert.svh"
+
+module pf_adapt_step
+  import pf_pkg::*;
+(
+    input logic clk_i,
+    input logic [POLS-1:0][POLS-1:0][TAPS-1:0][GRAD_W-1:0] sum_re_i,
+    input logic [POLS-1:0][POLS-1:0][TAPS-1:0][GRAD_W-1:0] sum_im_i,
+    input logic [MU_W-1:0] mu_i,  // with sum_re_i
+    input logic mirror_i,  // two cycles after sum_re_i
+    output tap_store_t delta_o  // three cycles after sum_re_i
+);
+
+  localparam int unsigned WIDE_W = GRAD_W + 2;  // covers a shift by 2**MU_W - 1
+  localparam int unsigned ROUNDED_W = GRAD_W + 1;
+  localparam int unsigned DELTA_W = TAP_STORE_W;
+
+  localparam int unsigned X = 0;
+  localparam int unsigned Y = 1;
+
+  typedef logic signed [GRAD_W-1:0] grad_t;
+  typedef logic signed [DELTA_W-1:0] delta_t;
+  typedef grad_t [POLS-1:0][POLS-1:0][TAPS-1:0] grad_part_t;  // [output][input][tap]
+
+  grad_part_t sum_re;
+  grad_part_t sum_im;
+
+  assign sum_re = sum_re_i;
+  assign sum_im = sum_im_i;
+
+  // STEP SIZE SHIFT
+  grad_part_t shift_re_q;
+  grad_part_t shift_im_q;
+  logic [POLS-1:0][POLS-1:0][TAPS-1:0] half_re_q;  // rounding bit below the shift
+  logic [POLS-1:0][POLS-1:0][TAPS-1:0] half_im_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int o = 0; o < POLS; o++) begin
+      for (int i = 0; i < POLS; i++) begin
+        for (int t = 0; t < TAPS; t++) begin
+          shift_re_q[o][i][t] <= shift_down(sum_re[o][i][t], mu_i);
+          shift_im_q[o][i][t] <= shift_down(sum_im[o][i][t], mu_i);
+          half_re_q[o][i][t]  <= half_bit(sum_re[o][i][t], mu_i);
+          half_im_q[o][i][t]  <= half_bit(sum_im[o][i][t], mu_i);
+        end
+      end
+    end
+  end
+
+  function automatic grad_t shift_down(input grad_t value, input logic [MU_W-1:0] amount);
+    logic signed [WIDE_W-1:0] wide;
+    wide = WIDE_W'(value);
+    return GRAD_W'(wide >>> amount);
+  endfunction
+
+  function automatic logic half_bit(input grad_t value, input logic [MU_W-1:0] amount);
+    logic signed [WIDE_W-1:0] wide;
+    wide = WIDE_W'(value);
+    if (amount == '0) begin
+      return 1'b0;
+    end
+    return wide[amount-1'b1];
+  endfunction
+
+  // ROUND AND SATURATE
+  tap_store_t delta_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int o = 0; o < POLS; o++) begin
+      for (int i = 0; i < POLS; i++) begin
+        for (int t = 0; t < TAPS; t++) begin
+          delta_q[o][i][t].re <= round_sat(shift_re_q[o][i][t], half_re_q[o][i][t]);
+          delta_q[o][i][t].im <= round_sat(shift_im_q[o][i][t], half_im_q[o][i][t]);
+        end
+      end
+    end
+  end
+
+  function automatic delta_t round_sat(input grad_t value, input logic half);
+    logic signed [ROUNDED_W-1:0] rounded;
+    rounded = ROUNDED_W'(value) + ROUNDED_W'({1'b0, half});
+    if (rounded > $signed(ROUNDED_W'((1 << (DELTA_W - 1)) - 1))) begin
+      return {1'b0, {(DELTA_W - 1) {1'b1}}};
+    end else if (rounded < -$signed(ROUNDED_W'(1 << (DELTA_W - 1)))) begin
+      return {1'b1, {(DELTA_W - 1) {1'b0}}};
+    end
+    return DELTA_W'(rounded);
+  endfunction
+
+  function automatic delta_t negate_sat(input delta_t value);
+    if (value == {1'b1, {(DELTA_W - 1) {1'b0}}}) begin
+      return {1'b0, {(DELTA_W - 1) {1'b1}}};
+    end
+    return -value;
+  endfunction
+
+  // ORTHOGONALITY CONSTRAINT
+  tap_store_t delta_out;
+  tap_store_t delta_out_q;
+
+  always_comb begin
+    delta_out = delta_q;
+    if (mirror_i) begin
+      for (int t = 0; t < TAPS; t++) begin
+        delta_out[Y][Y][t].re = delta_q[X][X][TAPS-1-t].re;
+        delta_out[Y][Y][t].im = negate_sat(delta_q[X][X][TAPS-1-t].im);
+        delta_out[Y][X][t].re = negate_sat(delta_q[X][Y][TAPS-1-t].re);
+        delta_out[Y][X][t].im = delta_q[X][Y][TAPS-1-t].im;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    delta_out_q <= delta_out;
+  end
+
+  assign delta_o = delta_out_q;
+
+  // CHECKS
+  `PF_STATIC_ASSERT(ShiftFits, (1 << MU_W) - 1 <= WIDE_W, "step size shifts past the sign")
+
+endmodule
