@@ -702,6 +702,45 @@ clock.
    * - 12
      - orthogonality constraint, update registered at ``t0 + 70``
 
+The pipeline is split into modules of its own, so that each can be
+synthesized and laid out alone at the min build. ``pf_adapt`` keeps the
+descriptor line, the period count and mode, the ring radii, the
+``pf_adapt_cma`` instances, the choice of error and the update registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Instances
+     - Cycles
+     - Work
+   * - ``pf_adapt_delay``
+     - 1
+     - before 0, 5
+     - both delay lines with their pointers
+   * - ``pf_adapt_dd``
+     - 1
+     - 0 to 5
+     - decision-directed errors and their eight forward rotators
+   * - ``pf_adapt_grad``
+     - 4, one per filter
+     - 7, 8
+     - error and window registers, products, sum over the adapted lanes
+   * - ``pf_adapt_bank``
+     - 1
+     - 8, 9
+     - contribution register, gradient bank, forwarding and accumulate
+   * - ``pf_adapt_step``
+     - 1
+     - 10 to 12
+     - step-size shift, rounding, saturation and orthogonality constraint
+
+Every module starts at a register, so the port budgets of a piece laid out
+alone fall on wiring or light logic. The window leaves the delay line from
+the RAM's read register and is registered again in each filter. Each filter
+also keeps its own copy of its output's error register. The copies cost
+about 1,100 flops over a single set.
+
 The period count and the mode flag of each context are flops, read and
 written in cycle 1. The mode is decided there from the count and the block's
 own ``cma_periods`` and ``rde``, and travels with the block as three one-hot
