@@ -28,17 +28,21 @@ configuration.
   or radius-directed LMS, chosen per context. DP-BPSK keeps the constraint in
   every mode. An update formed from block `n` applies exactly at block
   `n + D`, with `D` following the context's share.
-- Feed-forward frequency estimate (second power for DP-BPSK, fourth power
-  for the others, of the inner pairs only for DP-8-QAM) with an average that
-  keeps its fraction bits,
-  and blind phase search with unwrap per polarization over the format's
-  symmetry angle.
-- Pilot frame hunt over every frame position, polarization-swap detection and
-  slip correction.
+- Feed-forward frequency estimate with an average that keeps its fraction
+  bits. DP-BPSK squares the sum of both outputs' differential products, so
+  it separates on an elliptical polarization state. DP-QPSK and DP-16-QAM
+  take the fourth power, and DP-8-QAM the fourth power of its inner pairs
+  only.
+- Blind phase search with unwrap per polarization over the format's symmetry
+  angle.
+- Pilot frame hunt over every frame position, which finds the pilot pair in
+  either order, polarization-swap detection and slip correction.
 - Max-log soft demapper with per-context scale and 5-bit or 4-bit codes
   without a zero level.
 - AXI4-Stream egress with per-destination ready and owned egress cycles, so
-  a stalled sink never affects another context.
+  a stalled sink never affects another context. The beat is chosen on the
+  ready bits of the cycle before, and no output port depends on an input
+  port in the same cycle.
 - APB4 registers with shadowed per-context configuration, sticky status,
   counters and an interrupt. The C header is `sw/pf_regs.h`.
 
@@ -72,7 +76,9 @@ coverage report, the planted faults and the formal proofs.
 - `make mutants` and `make formal` run the planted faults of
   `dv/mutants.rst` and the SymbiYosys proofs of `dv/formal`.
 - Long runs are not part of `make test` and are run by name: `make accuracy`,
-  `make accuracy_qpsk`, `make accuracy-model-nofoe` and `make channel-ranges`.
+  `make accuracy_qpsk`, `make accuracy-model-nofoe`, `make channel-ranges`
+  (both models) and `make channel-ranges-engine` (the same channels through
+  the engine, bit-exact against the model).
 - `make synth` synthesizes the default build for ASAP7 at the slow corner, and
   `make synth-unit UNIT=pf_foe` one unit alone with the same libraries and
   constraints.
