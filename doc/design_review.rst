@@ -10,19 +10,21 @@ RTL landed: the update delay of ``R = 3`` rounds with eight pending updates,
 which the longer pipeline of the 425 MHz units needs, and the egress choice
 from ready bits registered one cycle before. That reading found cases T1 to
 T6. Each finding below gives the
-failing case, its severity, what was changed and the test or run that now
-covers it. "Not yet covered" means no test in ``make test`` exercises the case
+failing case, its severity, what was changed, the test or run that now
+covers it and the state of that test or run in the last ``.ci/run`` or long
+run. "Not yet covered" means no test in ``make test`` exercises the case
 yet, and the known-issues list in the README carries it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 34 8 28 24
+   :widths: 5 30 7 25 21 12
 
    * - Id
      - Failing case
      - Severity
      - Fix
      - Covered by
+     - State
    * - R1
      - Taps written by block n+D in cycle t while block n+D+2 of the same
        context already read them, and an A/B alternation in which A's
@@ -34,6 +36,7 @@ yet, and the known-issues list in the README carries it.
        update is never due within four cycles of its write.
      - ``ctx_store`` unit bench (every read-to-write distance, A/B and
        A-gap-B-A, one context back to back); top-level ``share_32``
+     - passes
    * - R2
      - A 4-slot context beside a 28-slot one. The small context's toggling
        ready takes half the round-robin grants and the large one drops blocks
@@ -47,6 +50,7 @@ yet, and the known-issues list in the README carries it.
      - ``share_4_28`` (the 28-slot context never drops while the 4-slot
        context's ready toggles at every period from 1 to 8),
        ``multi_context_isolation``; formal proof of the owned egress cycles
+     - passes
    * - R3
      - A calendar rebuild on one context's commit moves other contexts'
        slots and their FIFOs overflow.
@@ -56,6 +60,7 @@ yet, and the known-issues list in the README carries it.
      - ``share_change_isolation`` (no ingress drop, others bit-identical, at
        four arrival phases); formal proof that a commit never moves another
        context's groups
+     - passes
    * - R4
      - A format change at a round boundary while older blocks are in flight.
        Those blocks see fresh state and updates from them land on fresh
@@ -67,6 +72,7 @@ yet, and the known-issues list in the README carries it.
        blocks at egress.
      - ``ctx_store`` unit bench (restart in flight); top-level
        ``restart_commit`` and ``soft_reset_mid_traffic``
+     - passes
    * - R5
      - One update delay for every share leaves a 4-slot context with no
        phase margin at 100 kHz polarization tracking.
@@ -77,6 +83,7 @@ yet, and the known-issues list in the README carries it.
        ``reacquire_budget``, ``update_delay_corner``; ``make channel-ranges``
        runs 100 kHz SOP rotation on 4 and 32 slots in the bit-exact and
        floating-point models (DP-16-QAM at 100 kHz fails, see the README)
+     - passes, except DP-16-QAM at 32 slots with 50 ps DGD and 100 kHz SOP in ``make channel-ranges``, a known issue
    * - R6
      - CMA leaves an arbitrary phase between the outputs, and one common
        phase search leaves 16-QAM decisions 22.5 degrees off.
@@ -86,6 +93,7 @@ yet, and the known-issues list in the README carries it.
      - ``make accuracy-model`` (DP-16-QAM, 50 ps DGD, bit-exact model
        within the bounds of the floating-point model), ``formats_shares``,
        ``slips_formats``
+     - passes, except DP-16-QAM in ``slips_formats``, a known issue
    * - R7
      - A one-position pilot hunt takes more than 2^16 symbols below 1%
        pilot overhead.
@@ -94,6 +102,7 @@ yet, and the known-issues list in the README carries it.
        position.
      - ``pilot_40``, ``pilot_90``, ``pilot_100``, ``pilot_256`` (lock time
        printed), ``reacquire_budget``
+     - passes
    * - R8
      - An LLR code with a zero level misses the 10% BER bound at 4 and 5
        bits.
@@ -102,6 +111,7 @@ yet, and the known-issues list in the README carries it.
      - ``llr_4bit``, ``llr_5bit`` (bit-exact); ``make accuracy-model``
        measures the BER bound with the 5-bit code, the 4-bit code is not
        measured against it
+     - passes; the 4-bit code against the bound is a known issue
    * - R9
      - The cell estimate was far too low, and the FFE alone passes 40,000
        cells at every tested size.
@@ -110,6 +120,7 @@ yet, and the known-issues list in the README carries it.
        modules, so layout can take one lane.
      - ``make synth`` of the default build (2,472,803 cells); layout not
        yet run
+     - ``make synth`` and ``make pnr`` run, figures and misses in the README
    * - S1
      - The channel turns the polarization by 90 degrees (``rx_x = tx_y``,
        ``rx_y = -tx_x``). CMA leaves the taps alone and the X fields carry
@@ -120,6 +131,7 @@ yet, and the known-issues list in the README carries it.
        stream, and the streams are exchanged before slip correction and
        demapping.
      - ``pol_swap``
+     - passes
    * - S2
      - DP-BPSK on an elliptical polarization state
        (``x = (a + jb)/sqrt(2)``, ``y = (ja + b)/sqrt(2)``) has constant
@@ -133,6 +145,7 @@ yet, and the known-issues list in the README carries it.
      - ``bpsk_elliptical`` (the streams separate and the bits after lock
        are error-free, bit-exact against the model); ``py_float_model``
        with the estimate on
+     - passes
    * - S3
      - A context commits to zero groups while its sink is stalled. It then
        owns no egress cycle and its queued blocks never leave.
@@ -141,6 +154,7 @@ yet, and the known-issues list in the README carries it.
        cycles they own, stay reserved until its pipeline and queue are
        empty. A soft reset discards the blocks.
      - ``drain_disabled``
+     - passes
    * - S4
      - A restart leaves the previous generation's hunt scores in the table,
        and an old score can win the new hunt.
@@ -150,6 +164,7 @@ yet, and the known-issues list in the README carries it.
        for lock loss alike.
      - ``relock_new_offset`` (relock after a restart and after a lock loss,
        each with the pilot moved)
+     - passes
    * - S5
      - With two interleaved score banks, a period that is not a multiple of
        the row length makes one block touch two rows of the same bank.
@@ -158,6 +173,7 @@ yet, and the known-issues list in the README carries it.
        one aligned row and reads two adjacent rows, so no period from 40 to
        256 makes two accesses meet in one row.
      - ``pilot_40``, ``pilot_90``, ``pilot_100``, ``pilot_256``
+     - passes
    * - V1
      - A commit lowers ``foe_alpha`` from 9 to 1 on a DP-QPSK context whose
        average has settled at 16,777,216. The next mean is 4,210,688, past the
@@ -169,6 +185,7 @@ yet, and the known-issues list in the README carries it.
        frequency estimator checks that the mean fits the CORDIC.
      - ``foe_alpha_commit`` (9 to 1 on a settled DP-QPSK context beside
        seven others); the assertion runs in every test
+     - passes
    * - T1
      - One context holds all 32 slots with its sink always ready. A block is
        written to its queue in cycle ``w`` and ``w+1`` is its owned cycle,
@@ -182,6 +199,7 @@ yet, and the known-issues list in the README carries it.
        presents it.
      - ``egress_full_calendar_1``, ``egress_full_calendar_8`` (no overflow);
        ``egress_owned_transfer_a`` in every top-level test
+     - passes
    * - T2
      - A soft reset is decided in the cycle in which the context's head is
        presented with its ready bit high. The beat is delivered and also
@@ -192,6 +210,7 @@ yet, and the known-issues list in the README carries it.
        registered state, so a presented beat is either sent or dropped.
      - ``egress_soft_reset_presented`` (every offset from -8 to +8 cycles),
        ``soft_reset_mid_traffic``; ``egress:proof``
+     - passes
    * - T3
      - A commit from 8 groups to 1 leaves updates with targets far ahead at
        the head of the pending ring, and a context without groups keeps its
@@ -203,6 +222,7 @@ yet, and the known-issues list in the README carries it.
        generation is due.
      - ``ctx_store:proof`` (k-induction, with restarts), ``unit_ctx_store``,
        ``generation_wrap``
+     - passes
    * - T4
      - With ``D = 96`` blocks at 32 slots the largest stable CMA step is
        smaller, and the re-acquisition budget of ``2^16`` symbols was not
@@ -212,6 +232,7 @@ yet, and the known-issues list in the README carries it.
        models at ``D = 12*groups``.
      - ``reacquire_budget``, ``format_reconfig``, ``update_delay_corner``;
        ``make channel-ranges`` (DP-16-QAM at 32 slots is a known issue)
+     - passes, except DP-16-QAM at 32 slots with 50 ps DGD and 100 kHz SOP in ``make channel-ranges``, a known issue
    * - T5
      - A presented beat whose ready bit falls after the selection does not
        transfer. If no other context qualifies in the next cycle, TVALID
@@ -220,6 +241,7 @@ yet, and the known-issues list in the README carries it.
      - The specification states this departure next to the one for TDEST
        and TDATA. The testbench has no AXI4-Stream hold check.
      - ``egress_valid_fall``
+     - passes
    * - T6
      - The rule that no output depends on an input in the same cycle also
        applies to APB. PRDATA and PSLVERR were gated by PSEL and PENABLE.
@@ -228,3 +250,4 @@ yet, and the known-issues list in the README carries it.
        add no wait state.
      - ``apb_unmapped``, ``first_cycle_after_reset``, ``status_sticky``,
        ``format_registers``
+     - passes
