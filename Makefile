@@ -235,7 +235,7 @@ PF_PNR_PIECES ?= pf_sched pf_regs pf_ingress pf_ctx_store pf_demap pf_egress pf_
 PF_PIECE_MODULE_pf_rotate_forward := pf_rotate
 PF_PIECE_PARAMS_pf_rotate_forward := IN_W=15 OUT_W=12 FORWARD=1
 PF_PIECE_MODULE_pf_foe_delay      := pf_delay_ram
-PF_PIECE_PARAMS_pf_foe_delay      := WIDTH=384 LAG=16
+PF_PIECE_PARAMS_pf_foe_delay      := WIDTH=384 LAG=25
 PF_PIECE_MODULE_pf_bps_delay      := pf_delay_ram
 PF_PIECE_PARAMS_pf_bps_delay      := WIDTH=192 LAG=9
 .PHONY: pnr pnr-report equiv
