@@ -722,8 +722,15 @@ Ring ``k`` is taken over ring ``k+1`` when ``2m <= rad(k) + rad(k+1)``, which
 keeps the smaller ring on a tie. Because the radii ascend, the first ``k``
 that passes is the nearest ring. The unit forms the gains against all three
 radii and the two comparisons in one stage and picks the gain in the next.
-The 12 by 20-bit product is split at the middle of the gain into two
-products, which are added in the rounding stage.
+The 12 by 20-bit product is cut into four 12 by 5-bit products, one for
+each piece of the gain, which are registered. The last stage adds them with
+the rounding half and saturates. With two products split at the middle of
+the gain, the product stage missed the clock by 54 ps
+(``make synth-unit UNIT=pf_adapt``), mostly in the fanout of the gain
+register. Merging the gains and the choice into one stage to make room
+missed by 19 ps, because synthesis then shared one subtractor behind the
+choice. With four pieces no path of the unit is among the 20 worst of
+``pf_adapt``, which start at +79 ps in the gradient bank.
 
 The Y error is zero in CMA mode and, for DP-BPSK, in every mode. The same
 condition replaces the Y rows of the update by the constrained copies of the

@@ -20,18 +20,22 @@ module pf_adapt_cma
   localparam int unsigned POWER_W = SQUARE_W + 1;
   localparam int unsigned MAG_W = POWER_W - CMA_MAG_SHIFT;
   localparam int unsigned GAIN_W = RING_W + 1;
-  localparam int unsigned GAIN_LOW_W = GAIN_W / 2;
-  localparam int unsigned GAIN_HIGH_W = GAIN_W - GAIN_LOW_W;
+  localparam int unsigned GAIN_PIECES = 4;
+  localparam int unsigned PIECE_W = (GAIN_W + GAIN_PIECES - 1) / GAIN_PIECES;
+  localparam int unsigned TOP_LSB = (GAIN_PIECES - 1) * PIECE_W;
+  localparam int unsigned PIECE_PRODUCT_W = SYM_W + PIECE_W + 1;
   localparam int unsigned SPAN_W = RING_W + 2;
   localparam int unsigned PRODUCT_W = SYM_W + GAIN_W;
   localparam int unsigned ROUNDED_W = PRODUCT_W - CMA_ERR_SHIFT;
+  localparam int unsigned GAIN_AT = 4;
   localparam int unsigned LATENCY = 6;
 
   localparam logic signed [PRODUCT_W-1:0] HALF = 1 << (CMA_ERR_SHIFT - 1);
 
   typedef logic signed [GAIN_W-1:0] gain_t;
+  typedef logic [GAIN_PIECES-1:0][PIECE_PRODUCT_W-1:0] pieces_t;
 
-  cplx_t [LATENCY-2:1] y_q;
+  cplx_t [GAIN_AT:1] y_q;
   logic signed [SQUARE_W-1:0] square_re_q;
   logic signed [SQUARE_W-1:0] square_im_q;
   logic signed [POWER_W-1:0] power;
@@ -39,17 +43,13 @@ module pf_adapt_cma
   gain_t [RINGS-1:0] ring_gain_q;
   logic [RINGS-2:0] nearer_q;  // ring k is at least as near as ring k+1
   gain_t gain_q;
-  logic signed [GAIN_LOW_W:0] gain_low;
-  logic signed [SYM_W+GAIN_LOW_W:0] low_re_q;
-  logic signed [SYM_W+GAIN_LOW_W:0] low_im_q;
-  logic signed [SYM_W+GAIN_HIGH_W-1:0] high_re_q;
-  logic signed [SYM_W+GAIN_HIGH_W-1:0] high_im_q;
-  logic signed [PRODUCT_W-1:0] product_re;
-  logic signed [PRODUCT_W-1:0] product_im;
+  logic [GAIN_PIECES-1:0][PIECE_W:0] gain_piece;
+  pieces_t pieces_re_q;
+  pieces_t pieces_im_q;
   logic [LATENCY-1:0] valid_q;
 
   always_ff @(posedge clk_i) begin
-    y_q <= {y_q[LATENCY-3:1], y_i};
+    y_q <= {y_q[GAIN_AT-1:1], y_i};
   end
 
   // SQUARES
@@ -91,31 +91,38 @@ module pf_adapt_cma
   end
 
   // PRODUCTS
-  // The multiply is split at the middle of the gain, and the two halves are
-  // added with the rounding half in the next stage.
-  assign gain_low = $signed({1'b0, gain_q[GAIN_LOW_W-1:0]});
+  // The gain is cut into four pieces, unsigned below the top one, and the
+  // piece products are added in the rounding stage. Two 12 by 10-bit halves
+  // behind the fanout of the gain missed the clock.
+  always_comb begin
+    for (int p = 0; p < GAIN_PIECES - 1; p++) begin
+      gain_piece[p] = {1'b0, gain_q[p*PIECE_W+:PIECE_W]};
+    end
+    gain_piece[GAIN_PIECES-1] = (PIECE_W + 1)'($signed(gain_q[GAIN_W-1:TOP_LSB]));
+  end
 
   always_ff @(posedge clk_i) begin
-    low_re_q  <= y_q[LATENCY-2].re * gain_low;
-    low_im_q  <= y_q[LATENCY-2].im * gain_low;
-    high_re_q <= y_q[LATENCY-2].re * $signed(gain_q[GAIN_W-1:GAIN_LOW_W]);
-    high_im_q <= y_q[LATENCY-2].im * $signed(gain_q[GAIN_W-1:GAIN_LOW_W]);
+    for (int p = 0; p < GAIN_PIECES; p++) begin
+      pieces_re_q[p] <= y_q[GAIN_AT].re * $signed(gain_piece[p]);
+      pieces_im_q[p] <= y_q[GAIN_AT].im * $signed(gain_piece[p]);
+    end
   end
 
   // ROUND AND SATURATE
-  assign product_re = (PRODUCT_W'(high_re_q) <<< GAIN_LOW_W) + PRODUCT_W'(low_re_q) + HALF;
-  assign product_im = (PRODUCT_W'(high_im_q) <<< GAIN_LOW_W) + PRODUCT_W'(low_im_q) + HALF;
-
   always_ff @(posedge clk_i) begin
-    err_o.re <= round_sat(product_re);
-    err_o.im <= round_sat(product_im);
+    err_o.re <= round_sat(pieces_re_q);
+    err_o.im <= round_sat(pieces_im_q);
   end
 
-  // The half is already in, so this only shifts. The range check looks at the
-  // bits above the result instead of comparing.
-  function automatic sym_t round_sat(input logic signed [PRODUCT_W-1:0] value);
+  // The range check looks at the bits above the result instead of comparing.
+  function automatic sym_t round_sat(input pieces_t pieces);
+    logic signed [PRODUCT_W-1:0] sum;
     logic signed [ROUNDED_W-1:0] rounded;
-    rounded = ROUNDED_W'(value >>> CMA_ERR_SHIFT);
+    sum = HALF;
+    for (int p = 0; p < GAIN_PIECES; p++) begin
+      sum += PRODUCT_W'($signed(pieces[p])) <<< (p * PIECE_W);
+    end
+    rounded = ROUNDED_W'(sum >>> CMA_ERR_SHIFT);
     if (!rounded[ROUNDED_W-1] && (rounded[ROUNDED_W-2:ERR_W-1] != '0)) begin
       return {1'b0, {(ERR_W - 1) {1'b1}}};
     end else if (rounded[ROUNDED_W-1] && (rounded[ROUNDED_W-2:ERR_W-1] != '1)) begin
@@ -144,6 +151,8 @@ module pf_adapt_cma
 
   `PF_STATIC_ASSERT(ErrWidth, ERR_W == SYM_W, "the error shares the symbol type")
   `PF_STATIC_ASSERT(RingCount, RINGS >= 2, "at least two radii")
+  `PF_STATIC_ASSERT(TopPiece, TOP_LSB < GAIN_W && GAIN_W - TOP_LSB <= PIECE_W,
+                    "the top gain piece is empty or too wide")
   `PF_ASSERT_KNOWN_IF(InputKnown, y_i, valid_i)
   `PF_ASSERT_KNOWN_IF(RadiusKnown, radius_i, valid_q[1])
   `PF_ASSERT(RadiiAscend, valid_q[1] |-> radii_ascending)
