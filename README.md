@@ -142,26 +142,28 @@ of the unit, so a path from a unit input is later than inside the engine.
 
 ### Layout
 
-The engine is about 2.85 million cells at the default build and 650,000 at
-the min build. The flow's run time and memory grow quickly with size and
-the machines are shared, so we lay out the min build in pieces of at most
-about 40,000 synthesized cells. The seven units below that size are laid
-out whole. The FFE, phase search, frequency estimator and adaptation are
-larger, so their largest modules are laid out alone, each with the
-parameters that its instances have in the elaborated min build:
+The min build synthesizes to about 700,000 cells (`make gate-synth`), and
+the default build to several times that. The flow's run time and memory
+grow quickly with size and the machines are shared, so we lay out the min
+build in pieces of at most about 40,000 synthesized cells. The seven units
+below that size are laid out whole. The FFE, phase search, frequency
+estimator and adaptation are larger, so their largest modules are laid out
+alone, each with the parameters that its instances have in the elaborated
+min build:
 
 - `pf_ffe_lane`, one of the eight FFE lanes.
 - `pf_bps_dist`, the test-phase distances of one polarization (two in the
   phase search), and `pf_bps_argmin`, its best-phase search.
-- `pf_rotate` with its default parameters, the derotator of the frequency
-  estimator and the phase search (16 instances in each).
+- `pf_rotate` with its default parameters, the frequency estimator's
+  derotator (16 instances). The phase search's 16 derotators are the same
+  module with a constant phasor offset of 0 to 7 (`OFFSET`).
 - `pf_cordic`, the frequency estimator's angle.
 - `pf_adapt_cma`, the CMA ring error of one adapted symbol (eight in the
   adaptation).
 - `pf_rotate_forward`, `pf_rotate` with `IN_W=15`, `OUT_W=12` and
   `FORWARD=1`, the adaptation's forward rotator (eight).
 - `pf_foe_delay` and `pf_bps_delay`, `pf_delay_ram` as the frequency
-  estimator's symbol delay (384 bits, lag 16, in register file macros) and
+  estimator's symbol delay (384 bits, lag 25, in register file macros) and
   as the phase search's (192 bits, lag 9, in flops, one per polarization).
 
 Each piece is synthesized alone with the engine's SDC, so its ports carry
@@ -172,38 +174,40 @@ proved equal to its RTL by `make equiv-PIECE`.
 
 | piece | cells | area (um2) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | DRC | unrouted |
 |---|---|---|---|---|---|---|---|
-| `pf_sched` | 3,061 | 406 | 54% | 317 / 398 | 54 / 39 | 0 | 0 |
-| `pf_regs` | 3,277 | 459 | 53% | 169 / 318 | 57 / 38 | 0 | 0 |
+| `pf_sched` | 3,178 | 420 | 54% | 298 / 390 | 53 / 39 | 0 | 0 |
+| `pf_regs` | 3,210 | 459 | 53% | 169 / 320 | 49 / 38 | 0 | 0 |
 | `pf_ingress` | 20,407 | 2,891 | 50% | 131 / 308 | 31 / 35 | 0 | 0 |
-| `pf_ctx_store` | 41,639 | 8,116 | 55% | 572 / 1,206 | 46 / 6 | 0 | 0 |
-| `pf_demap` | 23,765 | 3,269 | 49% | 390 / 920 | 33 / 20 | 0 | 0 |
-| `pf_egress` | 15,291 | 2,222 | 49% | 95 / 281 | 23 / 23 | 0 | 0 |
-| `pf_pilot` | 28,767 | 4,251 | 51% | 398 / 932 | 50 / 20 | 0 | 0 |
-| `pf_ffe_lane` | 23,685 | 3,214 | 49% | 148 / 809 | 57 / 25 | 0 | 0 |
-| `pf_bps_dist` | 41,772 | 5,407 | 47% | 164 / 817 | 84 / 77 | 0 | 0 |
+| `pf_ctx_store` | 41,347 | 8,280 | 55% | 628 / 1,205 | 51 / 4 | 0 | 0 |
+| `pf_demap` | 25,165 | 3,483 | 50% | 809 / 1,249 | 30 / 21 | 0 | 0 |
+| `pf_egress` | 14,957 | 2,205 | 49% | 440 / 932 | 14 / 26 | 0 | 0 |
+| `pf_pilot` | 30,275 | 4,538 | 51% | 978 / 1,222 | 38 / 16 | 0 | 0 |
+| `pf_ffe_lane` | 23,797 | 3,221 | 49% | 161 / 811 | 56 / 24 | 0 | 0 |
+| `pf_bps_dist` | 45,133 | 6,197 | 48% | 606 / 1,043 | 55 / 22 | 0 | 0 |
 | `pf_bps_argmin` | 520 | 58 | 59% | 240 / 850 | 62 / 28 | 0 | 0 |
-| `pf_rotate` | 2,268 | 288 | 49% | 703 / 1,072 | 42 / 57 | 0 | 0 |
-| `pf_cordic` | 2,900 | 418 | 48% | 182 / 821 | 73 / 39 | 0 | 0 |
-| `pf_adapt_cma` | 2,183 | 314 | 49% | 429 / 941 | 52 / 25 | 0 | 0 |
-| `pf_rotate_forward` | 2,599 | 331 | 49% | 582 / 1,062 | 39 / 60 | 0 | 0 |
-| `pf_foe_delay` | 1,787 | 1,060 | 52% | 1,037 / 1,110 | 8 / 32 | 0 | 0 |
+| `pf_rotate` | 2,714 | 350 | 49% | 558 / 1,003 | 31 / 30 | 0 | 0 |
+| `pf_cordic` | 3,194 | 513 | 48% | 874 / 1,259 | 53 / 22 | 0 | 0 |
+| `pf_adapt_cma` | 2,339 | 340 | 49% | 421 / 935 | 32 / 26 | 0 | 0 |
+| `pf_rotate_forward` | 3,057 | 400 | 48% | 515 / 987 | 39 / 30 | 0 | 0 |
+| `pf_foe_delay` | 1,711 | 1,049 | 51% | 1,019 / 1,098 | 8 / 36 | 0 | 0 |
 | `pf_bps_delay` | 12,188 | 1,798 | 49% | 1,127 / 1,265 | 37 / 38 | 0 | 0 |
 
-All figures are from `make pnr` (`make pnr-report`). The cells are those of
-the routed design without fill and tap cells, so they include the buffers of
-the clock tree and of timing repair. `pf_ctx_store` also holds 27 register
-file macros and `pf_foe_delay` nine. `make pnr` also prints each piece's
-synthesized size; the largest are 39,061 (`pf_bps_dist`), 24,196
-(`pf_ctx_store`) and 23,723 (`pf_pilot`). The flow's steps took at most 70 s
-per piece, in under 1 GB, and `make pnr` took 21 minutes for all 16 pieces
-on a loaded 8-core machine.
+Every row is from `make pnr-PIECE` (run by `make pnr`), read by
+`make pnr-report`. `pf_pilot` and `pf_adapt_cma` were laid out again after
+the latest timing changes to their RTL. The cells are those of the routed
+design without fill and tap cells, so they include the buffers of the clock
+tree and of timing repair. `pf_ctx_store` also holds 27 register file macros
+and `pf_foe_delay` nine. `make pnr` also prints each piece's synthesized
+size. The largest are 41,196 (`pf_bps_dist`), 25,413 (`pf_pilot`) and
+25,350 (`pf_ctx_store`). The flow's steps took at most 64 s per piece, in
+under 1 GB, and the 16 pieces took about 17 minutes, one at a time, on a
+loaded 8-core machine.
 
 | result | value | measured by |
 |---|---|---|
-| synthesis of the min build, ASAP7 slow corner | 650,269 cells, 101,715 um2, met by 48 ps by the synthesis estimate | `make gate-synth` |
+| synthesis of the min build, ASAP7 slow corner | 700,138 cells, 110,236 um2, met by 25 ps by the synthesis estimate | `make gate-synth` |
 | `share_4` on the synthesized min build, against the model | pass, 600 beats checked | `make gate-test` |
 | control outputs from an unknown start, synthesized min build | known in all 65 checks, in reset and over 64 cycles after it | `make reset-check` |
-| routed netlists proved equal to the RTL | 16 of 16 pieces | `make equiv` (within `make pnr`) |
+| routed netlists proved equal to the RTL | 16 of 16 pieces | `make equiv` (within `make pnr`), `make equiv-pf_pilot`, `make equiv-pf_adapt_cma` |
 
 ## Known issues
 
