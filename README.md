@@ -111,45 +111,46 @@ Each figure names the target that measured it. Nothing else is claimed.
 | result | value | measured by |
 |---|---|---|
 | accuracy reference point: DP-16-QAM, 6.8 GBd (16 slots), 500 kHz linewidth, 50 ps DGD | Es/N0 14.2 dB, where the floating-point model gives BER 2.0e-2 | `make accuracy-model` |
-| BER over 1,110,048 bits after acquisition, floating-point / bit-exact model | 2.009e-2 / 1.936e-2 (-3.6%, bound 10%) | `make accuracy-model` |
-| output SNR, floating-point / bit-exact model | 13.19 dB / 13.24 dB (+0.05 dB, bound 0.2 dB) | `make accuracy-model` |
-| the engine on the same vectors, bit-exact against the model | 5,500 beats, no mismatch; 28,684 bit errors in 1,303,744 bits counted from lock, before the model comparison's warm-up ends | `make accuracy` (`accuracy_16qam`) |
-| same point with the frequency estimate off | BER 1.86e-2 / 2.07e-2 (+10.9%, fails), SNR 13.35 / 13.22 dB | `make accuracy-model-nofoe` |
-| channel ranges: DP-QPSK and DP-16-QAM, 10 and 50 ps DGD, 10 and 100 kHz SOP, 4 and 32 slots | 13 of 16 channels pass | `make channel-ranges` |
-| frame lock, DP-QPSK, pilot period 40 / 90 / 100 / 256 | 384 / 832 / 928 / 2,336 symbols | `make pilot_40 pilot_90 pilot_100 pilot_256` |
-| slip correction, 90-degree steps, one on a pilot | DP-QPSK and DP-16-QAM: both steps corrected within two pilot periods, none left (the test then stops on DP-16-QAM errors before the first step) | `make slips_formats` |
+| BER over 1,110,048 bits after acquisition, floating-point / bit-exact model | 1.968e-2 / 1.964e-2 (-0.2%, bound 10%) | `make accuracy-model` |
+| output SNR, floating-point / bit-exact model | 13.28 dB / 13.27 dB (-0.01 dB, bound 0.2 dB) | `make accuracy-model` |
+| the engine on the same vectors, bit-exact against the model | 5,500 beats, no mismatch; lock at symbol 8,032; 29,543 bit errors in 1,301,760 bits counted from lock | `make accuracy` (`accuracy_16qam`) |
+| same point with the frequency estimate off | BER 1.959e-2 / 2.053e-2 (+4.8%), SNR 13.30 / 13.24 dB | `make accuracy-model-nofoe` |
+| channel ranges: DP-QPSK and DP-16-QAM, 10 and 50 ps DGD, 10 and 100 kHz SOP, 4 and 32 slots | 15 of 16 channels pass in both models, and 15 of 16 through the engine, bit-exact | `make channel-ranges`, `make channel-ranges-engine` |
+| frame lock, DP-QPSK, pilot period 40 / 256 | 384 / 2,336 symbols | `make pilot_40 pilot_256` |
+| frame lock with the pilot pair at positions N-1 and 0 after a restart | 368 symbols at period 40, 424 at period 47 | `make pilot_pair_wrap` |
+| slip correction, 90-degree steps, one on a pilot | every step in all four formats corrected within two pilot periods; DP-16-QAM keeps 4 bit errors before the first step | `make slips_formats` |
+| DP-BPSK on an elliptical polarization state, frequency estimate on | floating-point BER 2.8e-4; the engine locks after 3,408 symbols with no bit error after lock | `make py_float_model bpsk_elliptical` |
+| format tests, every format and share, default, min and max builds | no bit error after lock on any context | `make formats_shares formats_shares_min formats_shares_max` |
+| reacquisition after format commits mid pilot frame, 4-slot context beside seven others | 2,464 (DP-QPSK to DP-16-QAM), 2,496 (to DP-BPSK) and 2,496 (to DP-8-QAM) symbols, no bit error after relock, the other seven bit-identical to a recorded pass | `make format_reconfig` |
+| commit lowering `foe_alpha` from 9 to 1 | relock after 384 symbols | `make foe_alpha_commit` |
 | isolation, 8 contexts at 4 slots, one sink stalled 20,000 cycles | the other seven bit-identical to the model, DP-QPSK and mixed formats | `make multi_context_isolation multi_context_isolation_formats` |
-| line and branch coverage of the RTL, as Verilator counts them, 54 of 60 tests | 97.0% / 94.1% | `make coverage` |
-| formal proofs, min build | 4 properties: 2 proved, 2 bounded at depths 14 and 13 | `make formal` |
-| planted faults, 30 rows | 29 killed, 1 waived as equivalent (m12) | `make mutants` |
-| reacquisition after format commits mid pilot frame, 4-slot context beside seven others | 2,624 symbols (DP-QPSK to DP-16-QAM), 4,640 symbols (DP-16-QAM to DP-BPSK) | `make format_reconfig` |
-| CI on this 8-core machine | lint, test and elab 407 s, mutants and formal 189 s | `.ci/run` |
-| synthesis, default build, ASAP7 slow corner | 2,852,719 cells, 429,354 um2 | `make synth` |
-| worst setup slack of the whole engine at 425 MHz before placement | -478 ps (not met), FFE output register to the first product of the frequency estimator | `make synth` |
+| CI on this 8-core machine, loaded by a synthesis run | lint, test and elab 762 s; mutants and formal about 180 s | `.ci/run` |
+| synthesis of the whole engine, default build, ASAP7 slow corner | 2,985,900 cells, 458,359 um2, worst setup slack -205 ps (not met), FFE sample register to the product stage | `make synth` |
 | worst setup slack of each unit alone | table below | `make synth-unit UNIT=...` |
 
-Synthesis of each unit alone, default build, with buffer trees on nets of four
-or more register pins. The constraints put 40% of the period on every port
-of the unit, so a path from a unit input is later than inside the engine.
+Synthesis of each unit alone, default build, ASAP7 slow corner, with buffer
+trees on nets of four or more register pins. The constraints put 40% of the
+period on every port of the unit, so a path from a unit input is later than
+inside the engine. The slack is the timing report's.
 
 | unit | worst setup slack | kind of worst path | cells | area (um2) |
 |---|---|---|---|---|
-| `pf_sched` | met | | 7,582 | 1,156 |
-| `pf_regs` | met | | 9,056 | 1,475 |
-| `pf_ingress` | met | | 7,560 | 4,839 |
-| `pf_ctx_store` | met | | 88,393 | 17,913 |
-| `pf_egress` | -58 ps | TREADY to TDATA, port to port | 44,810 | 9,407 |
-| `pf_demap` | -51 ps | from a port | 81,780 | 11,646 |
-| `pf_pilot` | -235 ps | from a port | 87,715 | 12,781 |
-| `pf_adapt` | -114 ps | inside `pf_rotate` | 308,872 | 53,439 |
-| `pf_foe` | -410 ps | CORDIC stage of two iterations | 299,639 | 43,517 |
-| `pf_bps` | -579 ps | from a port | 950,045 | 123,329 |
-| `pf_ffe` | -721 ps | from a port | 1,068,337 | 154,799 |
+| `pf_sched` | +181 ps | `level_i` to `issue_o`, port to port | 7,768 | 1,189 |
+| `pf_regs` | +105 ps | `pwrite_i` to `req_o`, port to port | 9,065 | 1,476 |
+| `pf_ingress` | +78 ps | `s_axis_tvalid_i` to `drop_count_o`, port to port | 7,560 | 4,839 |
+| `pf_ctx_store` | +51 ps | merge of the update into the stored taps | 91,085 | 21,948 |
+| `pf_ffe` | -85 ps | sample register to the product stage | 1,030,909 | 150,924 |
+| `pf_foe` | +48 ps | `v` register to the `w` products | 365,794 | 54,510 |
+| `pf_bps` | +67 ps | rotator phasor register to its product | 989,072 | 135,554 |
+| `pf_pilot` | +191 ps | hunt table write in stage 1 | 92,742 | 14,928 |
+| `pf_demap` | +65 ps | pilot mask to the LLR register | 85,275 | 12,217 |
+| `pf_adapt` | +78 ps | block descriptor to the ring radii | 319,652 | 54,725 |
+| `pf_egress` | +273 ps | read pointer to `m_axis_tuser_o` | 44,143 | 9,135 |
 
 ### Layout
 
 The min build synthesizes to about 700,000 cells (`make gate-synth`), and
-the default build to several times that. The flow's run time and memory
+the default build to 2,985,900 (`make synth`). The flow's run time and memory
 grow quickly with size and the machines are shared, so we lay out the min
 build in pieces of at most about 40,000 synthesized cells. The seven units
 below that size are laid out whole. The FFE, phase search, frequency
@@ -168,6 +169,12 @@ min build:
   adaptation).
 - `pf_rotate_forward`, `pf_rotate` with `IN_W=15`, `OUT_W=12` and
   `FORWARD=1`, the adaptation's forward rotator (eight).
+- `pf_adapt_delay`, the adaptation's two delay lines (17 register file
+  macros), `pf_adapt_dd`, its decision-directed errors with their eight
+  rotators, `pf_adapt_grad`, the products and lane sums of one filter (four
+  in the adaptation), `pf_adapt_bank`, the gradient bank, and
+  `pf_adapt_step`, the step-size rounding, saturation and orthogonality
+  constraint.
 - `pf_foe_delay` and `pf_bps_delay`, `pf_delay_ram` as the frequency
   estimator's symbol delay (384 bits, lag 25, in register file macros) and
   as the phase search's (192 bits, lag 9, in flops, one per polarization).
@@ -185,7 +192,7 @@ proved equal to its RTL by `make equiv-PIECE`.
 | `pf_ingress` | 20,407 | 2,891 | 50% | 131 / 308 | 31 / 35 | 0 | 0 |
 | `pf_ctx_store` | 41,347 | 8,280 | 55% | 628 / 1,205 | 51 / 4 | 0 | 0 |
 | `pf_demap` | 25,165 | 3,483 | 50% | 809 / 1,249 | 30 / 21 | 0 | 0 |
-| `pf_egress` | 14,957 | 2,205 | 49% | 440 / 932 | 14 / 26 | 0 | 0 |
+| `pf_egress` | 15,021 | 2,219 | 49% | 382 / 891 | 15 / 23 | 0 | 0 |
 | `pf_pilot` | 30,275 | 4,538 | 51% | 978 / 1,222 | 38 / 16 | 0 | 0 |
 | `pf_ffe_lane` | 23,797 | 3,221 | 49% | 161 / 811 | 56 / 24 | 0 | 0 |
 | `pf_bps_dist` | 45,133 | 6,197 | 48% | 606 / 1,043 | 55 / 22 | 0 | 0 |
@@ -196,97 +203,126 @@ proved equal to its RTL by `make equiv-PIECE`.
 | `pf_rotate_forward` | 3,057 | 400 | 48% | 515 / 987 | 39 / 30 | 0 | 0 |
 | `pf_foe_delay` | 1,711 | 1,049 | 51% | 1,019 / 1,098 | 8 / 36 | 0 | 0 |
 | `pf_bps_delay` | 12,188 | 1,798 | 49% | 1,127 / 1,265 | 37 / 38 | 0 | 0 |
+| `pf_adapt_delay` | 5,929 | 4,540 | 51% | 934 / 1,042 | 35 / 33 | 0 | 0 |
+| `pf_adapt_dd` | 25,277 | 3,345 | 48% | 585 / 1,071 | 47 / 21 | 0 | 0 |
+| `pf_adapt_grad` | 29,921 | 4,088 | 50% | 108 / 769 | 45 / 49 | 0 | 0 |
+| `pf_adapt_bank` | 31,694 | 4,546 | 54% | 337 / 1,166 | 47 / 28 | 0 | 0 |
+| `pf_adapt_step` | 26,166 | 3,339 | 51% | 952 / 1,189 | 51 / 22 | 0 | 0 |
 
 Every row is from `make pnr-PIECE` (run by `make pnr`), read by
-`make pnr-report`. `pf_pilot` and `pf_adapt_cma` were laid out again after
-the latest timing changes to their RTL. The cells are those of the routed
+`make pnr-report`. `pf_pilot`, `pf_adapt_cma` and `pf_egress` were laid
+out again after the latest changes to their RTL, and the five adaptation
+pieces after the adaptation engine was split into them. The cells are those of the routed
 design without fill and tap cells, so they include the buffers of the clock
 tree and of timing repair. `pf_ctx_store` also holds 27 register file macros
 and `pf_foe_delay` nine. `make pnr` also prints each piece's synthesized
 size. The largest are 41,196 (`pf_bps_dist`), 25,413 (`pf_pilot`) and
 25,350 (`pf_ctx_store`). The flow's steps took at most 64 s per piece, in
-under 1 GB, and the 16 pieces took about 17 minutes, one at a time, on a
+under 1 GB, and 16 pieces took about 17 minutes, one at a time, on a
 loaded 8-core machine.
 
 | result | value | measured by |
 |---|---|---|
-| synthesis of the min build, ASAP7 slow corner | 700,138 cells, 110,236 um2, met by 25 ps by the synthesis estimate | `make gate-synth` |
+| synthesis of the min build, ASAP7 slow corner | 698,486 cells, 110,102 um2, worst setup slack -188 ps (the adaptation's ring radii) | `make gate-synth` |
 | `share_4` on the synthesized min build, against the model | pass, 600 beats checked | `make gate-test` |
 | control outputs from an unknown start, synthesized min build | known in all 65 checks, in reset and over 64 cycles after it | `make reset-check` |
-| routed netlists proved equal to the RTL | 16 of 16 pieces | `make equiv` (within `make pnr`), `make equiv-pf_pilot`, `make equiv-pf_adapt_cma` |
+| routed netlists proved equal to the RTL | 21 of 21 pieces | `make equiv` (within `make pnr`), and `make equiv-PIECE` for each piece laid out again |
+
+## Release status
+
+We do not call this block released. The checks below were run on the
+version in this repository, and the known issues that follow keep it from
+release: 425 MHz is not met in synthesis by every unit alone, DP-16-QAM in
+`slips_formats` and one DP-16-QAM channel of the channel ranges miss their
+targets, and part of the logic of three units has not been laid out.
+
+| check | state | target |
+|---|---|---|
+| lint, Verilator `-Wall` and slang, three builds and the macro build | passes | `make lint` |
+| unit and top-level tests | 81 passed, 0 failed; `slips_formats` runs as a known failure | `make test` |
+| synthesis lint (latches, loops, undriven and multiply driven nets) | passes | `make elab` |
+| line, branch and cover-point coverage, 72 of 73 tests | 96.5% / 93.9% / 96.4% (239 of 248 bins), target 90% met | `make coverage` |
+| formal proofs, min build | 4 of 4 properties proved (three by k-induction, one by PDR) | `make formal` |
+| planted faults, 30 rows | 29 killed, 1 waived as equivalent (m40), none survived | `make mutants` |
+| whole-engine synthesis at 425 MHz, default build | not met: -205 ps, 2,985,900 cells, 458,359 um2 | `make synth` |
+| each unit alone at 425 MHz, default build | 10 of 11 units meet, `pf_ffe` misses by 85 ps | `make synth-unit UNIT=...` |
+| layout of the min build's pieces, WC and BC | 21 of 21 pieces met, no DRC, nothing unrouted | `make pnr` |
+| routed netlists equal to their RTL | 21 of 21 pieces proved | `make equiv` (within `make pnr`) |
+| gate-level top-level test, synthesized min build | `share_4` passes | `make gate-test` |
+| control outputs from an unknown start, synthesized min build | all known | `make reset-check` |
+| review findings | every row names its test or run and its state | `doc/design_review.rst` |
 
 ## Known issues
 
-- 425 MHz is not met. Each unit's worst path is in the table above. Inside
-  the units the remaining register-to-register failures are the frequency
-  estimator's CORDIC (two iterations per stage, about -390 ps) and its
-  squaring products (about -190 ps), and the phasor-to-product stage of the
-  shared `pf_rotate` (about -50 to -200 ps). The FFE, phase search, pilot and
-  demapper figures come from unit input ports. In the whole engine the worst
-  path (-478 ps) runs from the FFE output register into the frequency
-  estimator's first product and its format-dependent rounding, which share
-  one stage. The whole-engine figure was measured before the hunt table got
-  its reset, which adds flops but no logic depth. Timing after routing has
-  been run only on the pieces of the min build (see Layout).
-- Top-level tests that fail and stay in the suite as known failures, all
-  bit-exact against the model, so the engine matches the specification and
-  the misses are in the algorithm or its settings:
-  - `formats_shares`, `formats_shares_min`, `formats_shares_max`: DP-16-QAM
-    contexts keep bit errors after lock on the testbench's channel (2, 589
-    and 2,097 errors).
-  - `slips_formats`: DP-16-QAM has bit errors between lock and the first
-    injected step. The steps themselves are corrected in DP-QPSK and
-    DP-16-QAM. DP-BPSK and DP-8-QAM are not reached.
-  - `update_delay_corner`: DP-16-QAM in radius-directed mode loses its lock.
-    The radius-directed error is as large as the CMA error, and `mu_dd` set
-    for decision-directed mode is then too large a step. The floating-point
-    model shows the same.
-  - `format_reconfig`: after the second commit DP-BPSK keeps 2 bit errors
-    after lock, and the test stops there, so the commit to DP-8-QAM is not
-    reached. The first two relocks are within 2^16 symbols.
-- `make channel-ranges`: DP-16-QAM at 4 slots cannot follow 100 kHz SOP
-  rotation in either model, and at 32 slots and 50 ps DGD the bit-exact
-  model loses lock at 100 kHz where the floating-point model holds. These
-  runs are in the bit-exact and floating-point models only, not through the
-  engine.
-- The accuracy target is met with the frequency estimate on. With it off,
-  the bit-exact BER is 10.9% above the floating-point BER, past the 10%
-  bound, because of more cycle slips. The 4-bit code is not measured
-  against the bound.
-- In the floating-point model, DP-BPSK on an elliptical polarization state
-  with the frequency estimate on does not separate (BER 0.5), because a mixed
-  CMA output has no second-power tone. `bpsk_elliptical` passes through the
-  engine on its channel.
+- 425 MHz is not met by `pf_ffe` alone (-85 ps, `make synth-unit
+  UNIT=pf_ffe`). The path runs from the sample input register, which drives
+  many multipliers, into the stage that sums the four products of each tap.
+  Five restructurings were tried (a complex product per stage, negated
+  samples for output Y, each real product in its own stage, a kept window
+  register per lane, products split at the middle of the sample), and none
+  met. In the whole engine (`make synth`, default build) the worst setup
+  slack is -205 ps, and the 20 worst paths are all in this FFE stage. No
+  timing has been run on the whole engine after placement.
+- In the whole-engine synthesis of the min build (`make gate-synth`) the
+  adaptation's ring radii (`radius_q`, a product of configuration fields
+  formed from the block's descriptor) miss by 188 ps, where the same path
+  in `pf_adapt` of the default build alone meets by 78 ps. The synthesis
+  built its adders as ripple chains there. The radii depend only on the
+  configuration, so they can be formed stages earlier; that is not done.
+- The synthesis tool's own estimate and its timing report disagree by 100 to
+  350 ps on the large units, and small changes of the RTL move a unit's
+  slack by 50 to 100 ps. The figures above are from the timing report.
+- `slips_formats` stays a known failure: DP-16-QAM has 4 bit errors between
+  lock and the first step (symbols 1,332, 1,725, 1,883 and 2,093), bit-exact
+  against the model, and the floating-point model has 2. They come from the
+  noise of the fourth-power frequency estimate on a channel without
+  frequency offset, with the min build's 8 test phases, not from clipping at
+  the ADC. With the estimate off neither model has an error. Every step in
+  all four formats is corrected within two pilot periods.
+- `make channel-ranges` and `make channel-ranges-engine`: DP-16-QAM at 32
+  slots with 50 ps DGD and 100 kHz SOP rotation does not acquire in either
+  model or in the engine with `D = 96` blocks. Steps from `mu_cma` 7 to 9,
+  update periods of 16 to 64 blocks, CMA times of 16 to 128 periods and
+  radius-directed mode were tried.
+- The 4-bit LLR code is not measured against the accuracy bound.
+- DP-8-QAM's frequency range is an eighth of a turn per symbol, because its
+  estimate takes the fourth power of the inner pairs. The inner-pair bound
+  assumes the FFE output level of the recommended `sym_level` of 128.
+- When the first blocks of a DP-BPSK generation carry another format, CMA
+  can settle on a constant-modulus mixture of the two streams, which the
+  decision-directed loop separates slowly (both models). `format_reconfig`
+  therefore starts each new format at its restart block.
+- A data symbol just before the first pilot that hits seven times in a row
+  can send frame verification to the wrong pair, which costs one more hunt
+  (probability 4^-7 in the half-turn formats).
 - The phase search builds its symbol delay from flops (about 27,000
   registers), because one delay line across the block put unbuffered address
   nets on all 34 RAM macros.
-- Layout covers the min build only, and not all of it. Outside the modules
-  laid out alone, the logic of four units has not been laid out: most of
-  `pf_adapt` (about 148,000 of its 183,000 synthesized cells, all in the
-  module itself), the frequency estimator's squaring, averages and angle
-  steps, the phase search's windows, unwrap and decisions, and the FFE's
-  descriptor line. This logic sits in the
-  units' own modules and cannot be cut further without changing the RTL.
-  `pf_bps_decide` is a module of its own but has no clock, so it stays with
-  its unit. No piece is timed in the engine's context, so paths between
-  units are timed only against the 40% port budgets.
+- Layout covers the min build only, and not all of it. Outside the pieces,
+  the frequency estimator's squaring, averages and angle steps, the phase
+  search's windows, unwrap and decisions, the FFE's descriptor line and
+  `pf_adapt`'s own logic (descriptor line, period count, mode, ring radii,
+  error choice and update registers) have not been laid out, because they
+  sit in the units' own modules. `pf_bps_decide` has no clock, so it stays
+  with its unit. No piece is timed in the engine's context, so paths
+  between units are timed only against the 40% port budgets.
+- Only the phase search derotator with a phasor offset of 0 is laid out;
+  the others differ in a constant.
 - At the fast corner, the platform's fast library has timing groups from A
   to Y of the XOR2 and XNOR2 cells (x1 and x2) that the slow library, to
   which the layout is linked, lacks. The timer drops them, so the fast
   corner's hold figures do not cover those groups.
 - The register file macros have a single library, so the fast corner times
   them with the same figures as the slow corner.
-- No cover points are declared, so the coverage report's cover-point figure
-  is 0 of 0.
-- The formal proofs of the context store and of egress order are bounded
-  (depths 14 and 13), because induction does not close without invariants on
-  the internal queues.
-- Review case V1 (a commit lowering `foe_alpha`) is fixed by restarting on
-  that change, but no directed test covers it yet.
-- When a restart puts the pilot pair across the frame counter's wrap
-  (positions N-1 and 0), the hunt can lock on the second pilot first. Frame
-  verification then fails and the hunt restarts, which costs about one more
-  hunt.
+- `make pnr` fails a piece rather than waiting when less than 8 GB of memory
+  is free, so on a loaded machine pieces must be run again by name.
+- The egress order proof's harness decides arrival drops from the
+  generation it keeps, as the RTL does. The rule of the specification (a
+  block issued before an applied soft reset of its context is dropped) is
+  checked only by the simulation checker, in every top-level test.
+- The pilot unit's forwarding of the lock state between back-to-back blocks
+  of one context has no proof of its own. The unit bench and the top-level
+  tests run one context back to back.
 - No shipped build leaves a TDEST value unused, so the bad-TDEST path is
   tested on a six-context build list of the testbench only.
 - The testbench's test program compiles into one very large C++ function
