@@ -194,7 +194,7 @@ module pf_egress
   assign m_axis_tdest_o  = sel_ctx;
 
   // ARRIVALS
-  // A block in flight is at most two generations old and keep_gen_i trails
+  // A block in flight is at most three generations old and keep_gen_i trails
   // the generation by less than half the range, so a window of half the range
   // tells older from newer.
   function automatic logic older(input logic [GEN_W-1:0] gen, input logic [GEN_W-1:0] keep);

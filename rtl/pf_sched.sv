@@ -482,9 +482,9 @@ module pf_sched
         end
 
         // Restarting commits drag keep_gen_q along once it trails by
-        // KEEP_SPAN - 1, so the egress window never wraps. A block in flight
-        // is at most two generations old, so it is never older than the moved
-        // value.
+        // KEEP_SPAN - 1, so the egress window never wraps. A block reaches
+        // egress within three round starts of its issue, so it is at most
+        // three generations old and never older than the moved value.
         if (reset_pending_q[c]) begin
           keep_gen_d[c]   = gen_q[c] + 1'b1;
           soft_reset_d[c] = 1'b1;
