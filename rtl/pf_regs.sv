@@ -97,7 +97,17 @@ module pf_regs
         cfg.llr_scale, 3'd0, cfg.llr_width4, 3'd0, cfg.pilot_period, cfg.groups, 2'd0, cfg.format
       };
       2'd1:
-      return {3'd0, cfg.rde, cfg.cma_periods, cfg.adapt_en, cfg.mu_dd, 1'd0, cfg.mu_cma, 1'd0, cfg.upd_log2};
+      return {
+        3'd0,
+        cfg.rde,
+        cfg.cma_periods,
+        cfg.adapt_en,
+        cfg.mu_dd,
+        1'd0,
+        cfg.mu_cma,
+        1'd0,
+        cfg.upd_log2
+      };
       2'd2: return {5'd0, cfg.sym_level, cfg.cma_radius};
       default: return {27'd0, cfg.foe_en, cfg.foe_alpha};
     endcase
