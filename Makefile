@@ -11,6 +11,7 @@ JOBS      ?= $(shell nproc)
 
 VERILATOR ?= verilator
 SLANG     ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
 PYTHON    ?= python3
 
 # Pass line that every test must print; a test that exits 0 without it fails.
@@ -31,12 +32,22 @@ FORCE:
 all: lint test elab
 
 # LINT
-# lint-<build> for every shipped build, and lint-macros for the default build
-# with its large RAMs mapped to the ASAP7 macro models.
+# lint-<build> for every shipped build, lint-macros for the default build
+# with its large RAMs mapped to the ASAP7 macro models, and lint-format for
+# the Verible format of every RTL file.
 PF_LINT_TARGETS := $(addprefix lint-,$(BUILDS))
-.PHONY: $(PF_LINT_TARGETS) lint-macros
+PF_FORMAT_FILES := $(sort $(wildcard rtl/*.sv rtl/*.svh))
+.PHONY: $(PF_LINT_TARGETS) lint-macros lint-format
 
-lint: $(PF_LINT_TARGETS) lint-macros
+lint: $(PF_LINT_TARGETS) lint-macros lint-format
+
+lint-format:
+	@command -v $(VERIBLE_FORMAT) > /dev/null || { echo "ERROR: $(VERIBLE_FORMAT) not found on PATH"; exit 1; }
+	@status=0; for file in $(PF_FORMAT_FILES); do \
+	  $(VERIBLE_FORMAT) --verify $$file > /dev/null 2>&1 \
+	    || { echo "ERROR: $$file is not formatted, run $(VERIBLE_FORMAT) --inplace $$file"; status=1; }; \
+	done; \
+	[ $$status -ne 0 ] || echo "lint-format: $(words $(PF_FORMAT_FILES)) files formatted"; exit $$status
 
 $(PF_LINT_TARGETS): lint-%:
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(PF_LINT_VLT) -f $(call PF_BUILD_F,$*)

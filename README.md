@@ -63,7 +63,8 @@ coverage report, the planted faults and the formal proofs.
 
 - `make lint` runs Verilator (`-Wall`) and slang on the default, min and max
   builds (`rtl/pf_build_*.f`) and on the default build with the ASAP7 macro
-  models.
+  models, and fails on any RTL file that `verible-verilog-format --verify`
+  finds unformatted (`make lint-format`).
 - `make test` runs the unit benches, the Python unit tests, the model
   self-test and the top-level tests listed in `dv/tests.mk` and
   `dv/*/tests.mk`, and prints `N passed, N failed`. Tests listed in
