@@ -100,9 +100,8 @@ endif
 # Verilator only writes the model. Its makefile runs as a sub-make of this
 # one, so the compiles of every model share the job slots of one -j. The
 # compiler cache serves the files that a rebuild or a mutant leaves unchanged.
-# The model's own files compile without optimization. The testbench's test
-# program becomes one C++ coroutine of about 9 MB, which takes six minutes at
-# -O2 and about one at -O0, while the tests run for seconds.
+# The model's own files compile without optimization. Each top-level test is
+# a C++ function of its own, so the test program spreads over many files.
 PF_OPT_FAST   ?= -O0
 PF_OPT_SLOW   ?= -O0
 PF_OPT_GLOBAL ?= -O2
@@ -110,6 +109,25 @@ PF_CCACHE     ?= $(shell command -v ccache)
 PF_CXX_MAKE_FLAGS = OPT_FAST=$(PF_OPT_FAST) OPT_SLOW=$(PF_OPT_SLOW) OPT_GLOBAL=$(PF_OPT_GLOBAL) \
   $(if $(PF_CCACHE),OBJCACHE=$(PF_CCACHE))
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
+
+# Every model links the same Verilator runtime, compiled at OPT_GLOBAL with
+# the same command line. A small model compiles it through the compiler cache
+# before any other model starts, so that the models find it in the cache
+# instead of compiling a copy each (about 40 s of CPU time per model).
+PF_RUNTIME_DIR  := $(BUILD_DIR)/runtime
+PF_RUNTIME_OBJS := verilated verilated_dpi verilated_cov verilated_covergroup verilated_timing verilated_threads
+PF_RUNTIME       = $(if $(PF_CCACHE),$(PF_RUNTIME_DIR)/obj/Vpf_runtime)
+
+$(PF_RUNTIME_DIR)/flags: FORCE
+	@mkdir -p $(@D)
+	@echo '$(PF_VERILATOR_FLAGS) $(PF_CXX_MAKE_FLAGS)' | cmp -s - $@ || echo '$(PF_VERILATOR_FLAGS) $(PF_CXX_MAKE_FLAGS)' > $@
+
+$(PF_RUNTIME_DIR)/obj/Vpf_runtime: dv/pf_runtime.sv $(PF_RUNTIME_DIR)/flags
+	@rm -rf $(PF_RUNTIME_DIR)/obj
+	+@( $(VERILATOR) $(PF_VERILATOR_FLAGS) --top-module pf_runtime -Mdir $(PF_RUNTIME_DIR)/obj dv/pf_runtime.sv \
+	  && $(MAKE) --no-print-directory $(PF_SUBMAKE_JOBS) -C $(PF_RUNTIME_DIR)/obj -f Vpf_runtime.mk \
+	    $(PF_CXX_MAKE_FLAGS) VM_GLOBAL_FAST="$(PF_RUNTIME_OBJS)" ) > $(PF_RUNTIME_DIR)/build.log 2>&1 \
+	  || { tail -n 40 $(PF_RUNTIME_DIR)/build.log; echo "[build] runtime FAILED"; exit 1; }
 
 # Tests that name the same BUILD share one compiled model, so a testbench that
 # picks its test by plusarg is compiled once per build list.
@@ -125,12 +143,16 @@ $(BUILD_DIR)/$(1)/flags: FORCE
 	@echo '$$(PF_BUILD_VFLAGS_$(1)) $$(PF_OPT_FAST) $$(PF_OPT_SLOW) $$(PF_OPT_GLOBAL)' | cmp -s - $$@ \
 	  || echo '$$(PF_BUILD_VFLAGS_$(1)) $$(PF_OPT_FAST) $$(PF_OPT_SLOW) $$(PF_OPT_GLOBAL)' > $$@
 
-$(BUILD_DIR)/$(1)/obj/V$(2)__verFiles.dat: $(BUILD_DIR)/$(1)/flags $(3) $(4)
+$(BUILD_DIR)/$(1)/obj/V$(2)__verFiles.dat: $(BUILD_DIR)/$(1)/flags $(3) $(4) | $$(PF_RUNTIME)
 	@echo "[build] $(1)"
 	@rm -rf $(BUILD_DIR)/$(1)/obj
-	+@{ $(VERILATOR) $$(PF_BUILD_VFLAGS_$(1)) && $(MAKE) --no-print-directory $$(PF_SUBMAKE_JOBS) \
-	    -C $(BUILD_DIR)/$(1)/obj -f V$(2).mk $$(PF_CXX_MAKE_FLAGS); } > $(BUILD_DIR)/$(1)/build.log 2>&1 \
+	+@( TIMEFORMAT='[time] verilate wall %R s, cpu %U s user %S s system'; \
+	  time $(VERILATOR) $$(PF_BUILD_VFLAGS_$(1)) || exit 1; \
+	  TIMEFORMAT='[time] compile wall %R s, cpu %U s user %S s system'; \
+	  time $(MAKE) --no-print-directory $$(PF_SUBMAKE_JOBS) -C $(BUILD_DIR)/$(1)/obj -f V$(2).mk \
+	    $$(PF_CXX_MAKE_FLAGS) ) > $(BUILD_DIR)/$(1)/build.log 2>&1 \
 	  || { rm -f $$@; tail -n 40 $(BUILD_DIR)/$(1)/build.log; echo "[build] $(1) FAILED"; exit 1; }
+	@grep -h '^\[time\]' $(BUILD_DIR)/$(1)/build.log > $(BUILD_DIR)/$(1)/time.txt
 	@deps="$$$$(sed -e 's/^[^:]*://' $(BUILD_DIR)/$(1)/obj/V$(2)__ver.d | tr '\\\n' '  ')"; \
 	  { echo "$$@: $$$$deps"; echo "$$$$deps:"; } > $(BUILD_DIR)/$(1)/deps.mk
 	@touch $$@
@@ -154,9 +176,10 @@ $(1): $(BUILD_DIR)/$(or $(8),$(1))/obj/V$(2)__verFiles.dat $(7)
 	@mkdir -p $(BUILD_DIR)/$(1)
 	@rm -f $(BUILD_DIR)/$(1)/result $(BUILD_DIR)/$(1)/coverage.dat
 	@echo "[run] $(1) seed $(SEED)"
-	@status=0; timeout $(PF_TEST_TIMEOUT) $(BUILD_DIR)/$(or $(8),$(1))/obj/V$(2) $$(PF_RUN_FLAGS) \
+	@status=0; TIMEFORMAT='[time] run wall %R s, cpu %U s user %S s system'; \
+	{ time timeout $(PF_TEST_TIMEOUT) $(BUILD_DIR)/$(or $(8),$(1))/obj/V$(2) $$(PF_RUN_FLAGS) \
 	  +verilator+coverage+file+$(BUILD_DIR)/$(1)/coverage.dat $(5) \
-	  > $(BUILD_DIR)/$(1)/run.log 2>&1 || status=$$$$?; \
+	  > $(BUILD_DIR)/$(1)/run.log 2>&1 || status=$$$$?; } 2> $(BUILD_DIR)/$(1)/time.txt; \
 	if [ $$$$status -eq 0 ] && grep -qE '$$(PF_PASS_REGEX)' $(BUILD_DIR)/$(1)/run.log; then \
 	  echo PASS > $(BUILD_DIR)/$(1)/result; echo "[pass] $(1)"; \
 	else \
@@ -199,6 +222,16 @@ test:
 	  [ -z "$$known" ] || echo "known failures:$$known"; \
 	  echo "$$passed passed, $$failed failed"; } | tee $(BUILD_DIR)/test-summary.txt; \
 	[ $$failed -eq 0 ]
+
+# TIMES
+# Each build writes its Verilator and C++ compile times to build/BUILD/time.txt
+# and each test its run time to build/NAME/time.txt, wall and CPU. "make times"
+# lists them, longest wall time first.
+.PHONY: times
+times:
+	@for file in $(wildcard $(BUILD_DIR)/*/time.txt); do \
+	  sed -e "s|^\[time\]|$$(basename $$(dirname $$file))|" $$file; \
+	done | sort -t' ' -k4 -g -r
 
 # COVERAGE
 # Every model is built with line, branch and user coverage unless COVERAGE=0,
