@@ -326,5 +326,3 @@ targets, and part of the logic of three units has not been laid out.
   tests run one context back to back.
 - No shipped build leaves a TDEST value unused, so the bad-TDEST path is
   tested on a six-context build list of the testbench only.
-- The testbench's test program compiles into one very large C++ function
-  per build list, which sets the floor of the build time.
