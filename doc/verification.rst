@@ -22,6 +22,15 @@ Every test has a cycle watchdog and a fixed seed, runs from a random initial
 state with assertions on, and is picked by ``+test=NAME``. All tests of one
 build list share one compiled model.
 
+Each test is a task in a file of its own in ``dv/tb/tests/``, which registers
+it with ``PF_TB_TEST(NAME, CYCLE_BUDGET, CALL)``. The registration makes the
+test an ``initial`` block of its own, so that Verilator writes each test as a
+separate C++ function and the test program compiles in parallel over many
+files. A new test is a new file with its task and registration, its include
+line in ``dv/tb/pf_tb_tests.svh`` and its line in ``dv/tests.mk``. The steps
+that several tests share (reset, commits, vectors, lock reports) stay in
+``dv/tb/pf_tb_tests.svh`` and ``dv/tb/pf_tb.sv``.
+
 The simulation checkers of the formal properties (``dv/formal/pf_checks.f``)
 are bound into every top-level run and into the context store bench.
 
