@@ -341,9 +341,12 @@ property is also written as concurrent assertions in the checker modules of
 Mutants
 -------
 
-``dv/mutants.rst`` holds the 30 planted faults and the test meant to catch
+``dv/mutants.rst`` holds the planted faults and the test meant to catch
 each. ``make mutants`` builds each row from its test's cached objects and runs
-that test alone. CI runs every row.
+that test alone. CI runs every row. A row whose fault changes no output is
+waived only with a proof: ``make mutant-proof-ID`` runs the equivalence proof
+``dv/formal/ID.eqy`` on the row's copy of the RTL against the RTL, and passes
+only when every partition is proved. The proofs are not run in CI.
 
 Coverage
 --------

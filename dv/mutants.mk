@@ -54,3 +54,28 @@ mutants:
 # committed before any of them is run.
 mutants-draw:
 	@$(MUTANT_SCRIPT) draw
+
+# EQUIVALENCE PROOFS
+# A row that survives because its fault changes no output can be proved
+# equivalent with dv/formal/ID.eqy. mutant-proof-ID runs that proof in
+# build/mutants/ID-proof on a copy of the RTL and the row's own copy, and
+# passes only when every partition is proved. Not run in CI.
+EQY                 ?= eqy
+MUTANT_PROOF_JOBS    ?= 2
+MUTANT_PROOF_TIMEOUT ?= 7200
+MUTANT_PROOFS        := $(patsubst dv/formal/%.eqy,%,$(wildcard dv/formal/m[0-9]*.eqy))
+.PHONY: $(addprefix mutant-proof-,$(MUTANT_PROOFS))
+
+$(addprefix mutant-proof-,$(MUTANT_PROOFS)): mutant-proof-%: dv/formal/%.eqy
+	@dir=$(MUTANT_DIR)/$*-proof; rm -rf $$dir && mkdir -p $$dir/gold && cp -r rtl $$dir/gold/rtl \
+	  && $(MUTANT_SCRIPT) apply $* $$dir/mutant && cp $< $$dir/$*.eqy
+	@test ! -f $(MUTANT_DIR)/$*-proof/mutant/result || { echo "ERROR: the line of $* is gone"; exit 1; }
+	@dir=$(MUTANT_DIR)/$*-proof; status=0; TIMEFORMAT='[time] proof wall %R s, cpu %U s user %S s system'; \
+	{ time (cd $$dir && timeout $(MUTANT_PROOF_TIMEOUT) $(EQY) -f -j $(MUTANT_PROOF_JOBS) $*.eqy > eqy.log 2>&1) \
+	  || status=$$?; } 2> $$dir/time.txt; \
+	partitions=$$(grep -c 'Proved equivalence of partition' $$dir/eqy.log); \
+	if [ $$status -eq 0 ] && grep -q 'Successfully proved designs equivalent' $$dir/eqy.log; then \
+	  echo "[proof] $*: equivalent, $$partitions partitions proved, $$(cat $$dir/time.txt)"; \
+	else \
+	  tail -n 20 $$dir/eqy.log; echo "[proof] $*: not proved (exit $$status, log $$dir/eqy.log)"; exit 1; \
+	fi
