@@ -244,10 +244,14 @@ Per-context state and restart
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each context carries a generation. The global reset, a soft reset and a
-commit that changes ``format``, ``groups``, ``pilot_period``, ``upd_log2`` or
-``foe_alpha`` start a new generation. A new ``foe_alpha`` restarts because the
-frequency average holds ``foe_alpha`` fraction bits, so its mean would leave
-the CORDIC's range after a large decrease. The first block issued in a new generation is the
+commit that changes ``format``, ``groups``, ``pilot_period``, ``upd_log2``,
+``foe_alpha`` or ``sym_level`` start a new generation. A new ``foe_alpha``
+restarts because the frequency average holds ``foe_alpha`` fraction bits, so
+its mean would leave the CORDIC's range after a large decrease. A new
+``sym_level`` restarts because a converged decision-directed or
+radius-directed loop does not follow a level that grows by more than about
+half: every symbol then falls on the inner decision level, and the gain
+settles short of the new level. The first block issued in a new generation is the
 restart block (TUSER restart bit set). Every stage starts the restart block
 from the initial state listed with that stage. Tap updates formed from older
 generations are discarded. ``n``, the block index, is the block's sequence

@@ -431,7 +431,8 @@ module pf_sched
           (shadow_q[c].groups != cfg_q[c].groups) ||
           (shadow_q[c].pilot_period != cfg_q[c].pilot_period) ||
           (shadow_q[c].upd_log2 != cfg_q[c].upd_log2) ||
-          (shadow_q[c].foe_alpha != cfg_q[c].foe_alpha);
+          (shadow_q[c].foe_alpha != cfg_q[c].foe_alpha) ||
+          (shadow_q[c].sym_level != cfg_q[c].sym_level);
     end
   end
 

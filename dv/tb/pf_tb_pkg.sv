@@ -170,7 +170,7 @@ package pf_tb_pkg;
   // A change of format, groups, pilot period or update period starts a new generation
   function automatic bit cfg_restarts(cfg_t a, cfg_t b);
     return a.format != b.format || a.groups != b.groups || a.pilot_period != b.pilot_period ||
-           a.upd_log2 != b.upd_log2 || a.foe_alpha != b.foe_alpha;
+           a.upd_log2 != b.upd_log2 || a.foe_alpha != b.foe_alpha || a.sym_level != b.sym_level;
   endfunction
 
   // SAMPLE SOURCE
