@@ -68,14 +68,14 @@ $(eval $(call pf_tb_vectors,pilot_straddle,--syms-per-block 8 --blocks 1200 --pi
 $(eval $(call pf_tb_test,pilot_straddle,pilot_straddle,rtl/pf_build_min.f,$(call PF_TB_VECTORS,pilot_straddle),$(call PF_TB_VECTOR_FILE,pilot_straddle)))
 $(eval $(call pf_tb_test,status_sticky,status_sticky,rtl/pf_build_min.f))
 $(eval $(call pf_tb_test,cma_saturation,cma_saturation,rtl/pf_build_min.f))
-$(foreach t,relock_new_offset reacquire_budget share_4_28 first_cycle_after_reset,\
+$(foreach t,relock_new_offset reacquire_budget share_4_28 first_cycle_after_reset sym_level_commit,\
   $(eval $(call pf_tb_test,$(t),$(t),rtl/pf_build_min.f)))
 
 TESTS += share_4 share_4_min share_4_max share_16 share_32 pilots_off pilot_40 pilot_256 slips \
   saturation backpressure_random backpressure_long global_reset_mid_traffic soft_reset_mid_traffic \
   restart_commit commit_keep_format_mid_frame llr_4bit llr_5bit multi_context_isolation bad_tdest \
   apb_unmapped pilot_90 pilot_100 pol_swap pilot_straddle status_sticky cma_saturation relock_new_offset reacquire_budget drain_disabled share_4_28 \
-  share_change_isolation first_cycle_after_reset pf_model_selftest
+  share_change_isolation first_cycle_after_reset sym_level_commit pf_model_selftest
 SIM_TESTS += share_4 share_32
 
 # FORMATS
