@@ -189,3 +189,4 @@ end
 `include "pf_test_generation_wrap.svh"
 `include "pf_test_settings_sweep.svh"
 `include "pf_test_egress_rule.svh"
+`include "pf_test_sym_level.svh"
