@@ -95,7 +95,9 @@ class Capture:
 
 def generate(args):
     fmt = args.format
-    k = BITS_PER_SYMBOL[fmt]
+    change = getattr(args, "format_change", None)
+    formats = [fmt] if change is None else [fmt, change[1]]
+    k = max(BITS_PER_SYMBOL[f] for f in formats)
     count = args.blocks * args.syms_per_block
     fs = SPS * args.baud
     streams = [np.random.default_rng(s) for s in np.random.SeedSequence(args.seed).spawn(6)]
@@ -106,16 +108,26 @@ def generate(args):
     position = pilot_positions(count, args.pilot_period, args.pilot_offset)
     pilot = (position == 0) | (position == 1)
     bits[:, pilot] = 0
-    symbols = map_bits(bits, fmt)
-    corner = LEVEL[fmt] * CORNER[fmt]
-    symbols[0, pilot] = corner
-    symbols[1, pilot] = np.where(position[pilot] == 0, corner, -corner)
+    after = np.arange(count) >= (count if change is None else change[0])
+    symbols = np.empty((2, count), complex)
+    corner = np.empty(count, complex)
+    # A format with fewer bits than k keeps its label in the last columns, so
+    # bits_value reads the format's own symbol value.
+    for part_format, part in zip(formats, [~after, after]):
+        unused = k - BITS_PER_SYMBOL[part_format]
+        bits[:, part, :unused] = 0
+        symbols[:, part] = map_bits(bits[:, part, unused:], part_format)
+        corner[part] = LEVEL[part_format] * CORNER[part_format]
+    symbols[0, pilot] = corner[pilot]
+    symbols[1, pilot] = np.where(position[pilot] == 0, corner[pilot], -corner[pilot])
 
     # PULSE SHAPING
     taps = rrc_taps(args.rolloff, args.rrc_span)
     guard = args.rrc_span + 8
-    guard_symbols = map_bits(rng_guard.integers(0, 2, size=(2, 2 * guard, k)), fmt)
-    padded = np.concatenate([guard_symbols[:, :guard], symbols, guard_symbols[:, guard:]], axis=1)
+    guard_bits = rng_guard.integers(0, 2, size=(2, 2 * guard, k))
+    lead = map_bits(guard_bits[:, :guard], formats[0])
+    trail = map_bits(guard_bits[:, guard:], formats[-1])
+    padded = np.concatenate([lead, symbols, trail], axis=1)
     if args.elliptical:
         padded = np.stack([padded[0] + 1j * padded[1], 1j * padded[0] + padded[1]]) / np.sqrt(2)
     upsampled = np.zeros((2, SPS * padded.shape[1]), complex)
@@ -177,13 +189,16 @@ def generate(args):
     if args.level_adc and not args.saturate:
         amplitude = args.level_adc / LEVEL[fmt] * np.sqrt(np.mean(np.abs(rx) ** 2) / 2)
     scale = amplitude / np.sqrt(np.mean(np.abs(rx) ** 2) / 2)
-    rx = rx * scale
+    gain = np.full(rx.shape[1], scale)
+    if getattr(args, "level_adc_after", None):
+        gain[SPS * change[0]:] = args.level_adc_after / LEVEL[change[1]]
+    rx = rx * gain
     adc_i = np.clip(np.round(rx.real), -128, 127).astype(np.int8)
     adc_q = np.clip(np.round(rx.imag), -128, 127).astype(np.int8)
 
     # MEASUREMENTS
     centre = slice(0, None, SPS)
-    clean = rx[:, centre] - scale * noise_rx[:, centre]
+    clean = rx[:, centre] - gain[centre] * noise_rx[:, centre]
     quantized = adc_i[:, centre] + 1j * adc_q[:, centre].astype(float)
     clipped = np.mean((np.abs(rx.real) > 127.5) | (np.abs(rx.imag) > 127.5))
     meta = {
@@ -197,7 +212,7 @@ def generate(args):
         "amplitude": amplitude,
         "scale": scale,
         "level_adc": LEVEL[fmt] * scale,
-        "snr_db_measured": 10 * np.log10(np.mean(np.abs(clean) ** 2) / np.mean(np.abs(scale * noise_rx[:, centre]) ** 2)),
+        "snr_db_measured": 10 * np.log10(np.mean(np.abs(clean) ** 2) / np.mean(np.abs(gain[centre] * noise_rx[:, centre]) ** 2)),
         "snr_db_quantized": 10 * np.log10(np.mean(np.abs(clean) ** 2) / np.mean(np.abs(quantized - clean) ** 2)),
         "clip_fraction": float(clipped),
     }
@@ -296,7 +311,23 @@ def check_arguments(p, args):
 def parse(argv=None):
     p = argparse.ArgumentParser(description="Pontefract-DSP single-subcarrier channel generator")
     add_arguments(p)
-    return check_arguments(p, p.parse_args(argv))
+    # Only for vector files. The BER and accuracy tools decide every symbol in --format.
+    p.add_argument("--format-change", nargs=2, metavar=("SYMBOL", "FORMAT"),
+                   help="symbols from SYMBOL on carry FORMAT at the same transmitted power; --level-adc "
+                   "refers to --format")
+    p.add_argument("--level-adc-after", type=float,
+                   help="with --format-change, the receiver gain steps at SYMBOL to this level L of FORMAT")
+    args = check_arguments(p, p.parse_args(argv))
+    if args.format_change is not None:
+        symbol, fmt = args.format_change
+        if not symbol.isdigit() or int(symbol) >= args.blocks * args.syms_per_block:
+            p.error("--format-change takes a symbol index within the capture")
+        if fmt not in BITS_PER_SYMBOL:
+            p.error(f"--format-change takes a format of {', '.join(BITS_PER_SYMBOL)}")
+        args.format_change = (int(symbol), fmt)
+    elif args.level_adc_after is not None:
+        p.error("--level-adc-after needs --format-change")
+    return args
 
 
 def main(argv=None):
@@ -305,7 +336,9 @@ def main(argv=None):
     capture = generate(args)
     write_files(capture, args)
     meta = capture.meta
-    print(f"{meta['symbols']} symbols x 2 pol, {args.format}, SNR {meta['snr_db_measured']:.2f} dB "
+    formats = args.format if args.format_change is None else \
+        f"{args.format} to {args.format_change[1]} at symbol {args.format_change[0]}"
+    print(f"{meta['symbols']} symbols x 2 pol, {formats}, SNR {meta['snr_db_measured']:.2f} dB "
           f"(after ADC {meta['snr_db_quantized']:.2f} dB), clipped {100 * meta['clip_fraction']:.3f} %, "
           f"{time.time() - begin:.1f} s")
     return 0
