@@ -145,6 +145,20 @@ $(eval $(call pf_tb_test,slips_data_symbol,slips_data_symbol,rtl/pf_build_min.f,
   $(call PF_TB_VECTOR_FILE,slips_data_symbol)))
 TESTS += slips_data_symbol
 
+# FORMAT RECONFIGURATION AT 28 SLOTS
+# Context 0 (28 slots, 11.9 GBd) goes from DP-QPSK to DP-16-QAM at symbol 32800, frame position
+# 32 of 64. The receiver gain steps there from the DP-QPSK level L of 32 ADC units to the
+# DP-16-QAM level of 20, the levels of the channel ranges.
+PF_RECONFIG_28_CHANGE := 32800
+$(eval $(call pf_tb_vectors,format_reconfig_28,--format qpsk --format-change $(PF_RECONFIG_28_CHANGE) 16qam \
+  --level-adc 32 --level-adc-after 20 --blocks 3600 --baud 1.19e10 --pilot-period 64 --snr-db 24 --dgd-ps 50 \
+  --sop-rate-hz 1e5 --linewidth-hz 5e5 --seed 1))
+$(eval $(call pf_tb_test,format_reconfig_28,format_reconfig_28,rtl/pf_build_default.f,$(call PF_TB_VECTORS,format_reconfig_28) \
+  +period=64 +format_change=$(PF_RECONFIG_28_CHANGE),$(call PF_TB_VECTOR_FILE,format_reconfig_28)))
+TESTS += format_reconfig_28
+# Known failure, listed with its figures in the README: DP-16-QAM does not relock.
+KNOWN_FAIL += format_reconfig_28
+
 # MODEL SELF-CHECK
 .PHONY: pf_model_selftest
 pf_model_selftest: $(wildcard dv/model/*.cpp dv/model/*.h)
