@@ -121,6 +121,13 @@ are bound into every top-level run and into the context store bench.
        channel changing format at the restart block. It relocks within 2^16
        of its symbols each time with no bit error after the relock, and the
        seven are bit-identical to a recorded pass without the commits
+   * - ``format_reconfig_28``
+     - a 28-slot context beside a 4-slot one goes from DP-QPSK to DP-16-QAM
+       by a commit in mid frame, on a channel file with 50 ps DGD, 100 kHz
+       SOP rotation and 500 kHz linewidth that changes format at the restart
+       block. It must relock within 2^16 of its symbols with no bit error
+       after the relock, and the 4-slot context must be bit-identical to a
+       recorded pass without the commit
    * - ``multi_context_isolation_formats``
      - the isolation test with the eight contexts in four formats
    * - ``update_delay_corner``
@@ -184,6 +191,29 @@ The format tests' own source gives ``L`` 32 ADC units in every
 format, so the recommended ``sym_level`` of 128 applies. The channel files
 use the generator's ``--amplitude`` for the same level (22.6, 32, 55.4 and
 71.6 RMS per real component for DP-BPSK, DP-QPSK, DP-8-QAM and DP-16-QAM).
+
+``format_reconfig_28`` takes a channel file of 3,600 blocks at 11.9 GBd,
+the symbol rate of 28 slots, with 50 ps DGD, 100 kHz SOP rotation, 500 kHz
+linewidth and an Es/N0 of 24 dB, the SNR with margin of the DP-16-QAM
+channel ranges. The file changes from DP-QPSK at ``L`` = 32 ADC units to
+DP-16-QAM at ``L`` = 20 at symbol 32,800, frame position 32 of 64 (the
+generator's ``--format-change`` and ``--level-adc-after``). The context
+takes the recommended settings of each format at its level, so DP-16-QAM
+runs with ``mu_cma`` = 7 and ``mu_dd`` = 4, and both formats with
+``upd_log2`` = 4, ``cma_periods`` = 8 and ``foe_alpha`` = 10. The expected
+figures of ``make format_reconfig_28`` are:
+
+- a DP-QPSK lock before the change,
+- the restart block at block 1,025, the first DP-16-QAM block,
+- a DP-16-QAM relock within 65,536 symbols of the restart block, so by
+  symbol 98,336 of the file,
+- no lock loss and no bit error from the relock to the end of the file,
+  which leaves at least 16,864 symbols to count,
+- the 4-slot context bit-identical to the recorded pass, and every beat of
+  both contexts bit-exact against the model.
+
+The test does not relock and is a known failure, with its figures under the
+known issues.
 
 Causes of the pilot and format failures
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

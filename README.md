@@ -234,7 +234,9 @@ We do not call this block released. The checks below were run on the
 version in this repository, and the known issues that follow keep it from
 release: 425 MHz is not met in synthesis by every unit alone, DP-16-QAM in
 `slips_formats` and one DP-16-QAM channel of the channel ranges miss their
-targets, and part of the logic of three units has not been laid out.
+targets, DP-16-QAM does not relock after a format commit at 28 slots
+(`format_reconfig_28`), and part of the logic of three units has not been
+laid out.
 
 | check | state | target |
 |---|---|---|
@@ -284,6 +286,16 @@ targets, and part of the logic of three units has not been laid out.
   model or in the engine with `D = 96` blocks. Steps from `mu_cma` 7 to 9,
   update periods of 16 to 64 blocks, CMA times of 16 to 128 periods and
   radius-directed mode were tried.
+- `format_reconfig_28` stays a known failure (`make format_reconfig_28`).
+  A 28-slot context at 11.9 GBd with 50 ps DGD, 100 kHz SOP rotation,
+  500 kHz linewidth and Es/N0 24 dB locks on DP-QPSK after 4,832 symbols,
+  with 15 bit errors in 108,376 bits before the change. After its commit to
+  DP-16-QAM in mid frame (restart block 1,025, frame position 32 of 64) it
+  has not relocked 82,400 symbols later, at the end of the file, although
+  it has left CMA. Every beat is bit-exact against the model, and the
+  4-slot context beside it is bit-identical to the recorded pass. This is
+  the weakness of the DP-16-QAM acquisition at large shares that the
+  channel ranges show at 32 slots.
 - The 4-bit LLR code is not measured against the accuracy bound.
 - DP-8-QAM's frequency range is an eighth of a turn per symbol, because its
   estimate takes the fourth power of the inner pairs. The inner-pair bound
