@@ -289,7 +289,8 @@ laid out.
 - `format_reconfig_28` stays a known failure (`make format_reconfig_28`).
   A 28-slot context at 11.9 GBd with 50 ps DGD, 100 kHz SOP rotation,
   500 kHz linewidth and Es/N0 24 dB locks on DP-QPSK after 4,832 symbols,
-  with 15 bit errors in 108,376 bits before the change. After its commit to
+  with 15 bit errors in 108,376 bits before the change (the first eight
+  between symbols 4,887 and 5,369). After its commit to
   DP-16-QAM in mid frame (restart block 1,025, frame position 32 of 64) it
   has not relocked 82,400 symbols later, at the end of the file, although
   it has left CMA. Every beat is bit-exact against the model, and the
