@@ -190,3 +190,4 @@ end
 `include "pf_test_settings_sweep.svh"
 `include "pf_test_egress_rule.svh"
 `include "pf_test_sym_level.svh"
+`include "pf_test_format_reconfig_28.svh"
