@@ -6,20 +6,23 @@ module pf_adapt_delay
   import pf_pkg::*;
 #(
     parameter int unsigned WINDOW_DELAY = 58,  // FFE input to window read
-    parameter int unsigned LANE_DELAY   = 45   // FFE output to lane read
+    parameter int unsigned LANE_DELAY   = 45,  // FFE output to lane read
+    parameter int unsigned RADII_W      = 57   // ring radii of the block
 ) (
-    input  logic                                            clk_i,
-    input  logic                                            rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // FFE input
-    input  logic                                            window_valid_i,
-    input  ext_block_t                                      ffe_ext_i,
+    input logic window_valid_i,
+    input ext_block_t ffe_ext_i,
     // FFE output
-    input  logic                                            lane_valid_i,
-    input  sym_block_t                                      y_i,
+    input logic lane_valid_i,
+    input sym_block_t y_i,
+    input logic [RADII_W-1:0] radii_i,
     // delayed
-    input  logic                                            window_read_i,
-    output csample_t   [POLS-1:0][ADAPT_SYMS-1:0][TAPS-1:0] window_o,        // [input][lane][tap]
-    output cplx_t      [POLS-1:0][ADAPT_SYMS-1:0]           lane_o           // [output][lane]
+    input logic window_read_i,
+    output csample_t [POLS-1:0][ADAPT_SYMS-1:0][TAPS-1:0] window_o,  // [input][lane][tap]
+    output cplx_t [POLS-1:0][ADAPT_SYMS-1:0] lane_o,  // [output][lane]
+    output logic [RADII_W-1:0] radii_o  // with lane_o
 );
 
   localparam int unsigned DELAY_DEPTH = 64;
@@ -27,6 +30,13 @@ module pf_adapt_delay
 
   typedef csample_t [POLS-1:0][ADAPT_SYMS-1:0][TAPS-1:0] windows_t;
   typedef cplx_t [POLS-1:0][ADAPT_SYMS-1:0] lanes_t;
+  typedef logic [RADII_W-1:0] radii_t;
+
+  // The radii ride in the lane line, which reaches the CMA stage with the block.
+  typedef struct packed {
+    radii_t radii;
+    lanes_t lanes;
+  } lane_word_t;
 
   // POINTERS
   // Both delay lines share one write pointer and read at a fixed distance behind it.
@@ -51,9 +61,9 @@ module pf_adapt_delay
   // ADAPTED SAMPLES
   windows_t window_in;
   windows_t window_ram;
-  lanes_t   lane_in;
-  lanes_t   lane_ram;
-  lanes_t   lane_q;
+  lanes_t lane_in;
+  lane_word_t lane_ram;
+  lane_word_t lane_q;
 
   always_comb begin
     for (int i = 0; i < POLS; i++) begin
@@ -85,13 +95,13 @@ module pf_adapt_delay
   );
 
   pf_ram_1r1w #(
-      .WIDTH($bits(lanes_t)),
+      .WIDTH($bits(lane_word_t)),
       .DEPTH(DELAY_DEPTH)
   ) u_lane_ram (
       .clk_i  (clk_i),
       .we_i   (lane_valid_i),
       .waddr_i(write_ptr_q),
-      .wdata_i(lane_in),
+      .wdata_i({radii_i, lane_in}),
       .re_i   (1'b1),
       .raddr_i(lane_read_ptr_q),
       .rdata_o(lane_ram)
@@ -104,7 +114,8 @@ module pf_adapt_delay
   end
 
   assign window_o = window_ram;
-  assign lane_o   = lane_q;
+  assign lane_o   = lane_q.lanes;
+  assign radii_o  = lane_q.radii;
 
   // CHECKS
   `PF_STATIC_ASSERT(DelayFits, WINDOW_DELAY < DELAY_DEPTH && LANE_DELAY < DELAY_DEPTH,
@@ -112,7 +123,7 @@ module pf_adapt_delay
   `PF_STATIC_ASSERT(LanesFit, ADAPT_STRIDE * ADAPT_SYMS == P, "adapted lanes must divide P")
 
   `PF_ASSERT_KNOWN_IF(WindowKnown, ffe_ext_i, window_valid_i)
-  `PF_ASSERT_KNOWN_IF(LaneKnown, y_i, lane_valid_i)
+  `PF_ASSERT_KNOWN_IF(LaneKnown, {radii_i, y_i}, lane_valid_i)
   `PF_ASSERT(WindowPointer, window_read_ptr_q == write_ptr_q - DELAY_AW'(WINDOW_DELAY))
   `PF_ASSERT(LanePointer, lane_read_ptr_q == write_ptr_q - DELAY_AW'(LANE_DELAY))
 

@@ -9,9 +9,13 @@ module pf_adapt_grad
     parameter int unsigned CONTRIB_W = ERR_W + SAMPLE_W + $clog2(2 * ADAPT_SYMS)
 ) (
     input logic clk_i,
-    input cplx_t [ADAPT_SYMS-1:0] err_i,  // output polarization, chosen by mode
+    // errors of the output polarization
+    input cplx_t [ADAPT_SYMS-1:0] err_ring_i,
+    input cplx_t [ADAPT_SYMS-1:0] err_dd_i,
+    input logic dd_i,  // take the decision-directed error
+    input logic zero_i,  // take no error
     input csample_t [ADAPT_SYMS-1:0][TAPS-1:0] window_i,  // input polarization
-    output logic [TAPS-1:0][CONTRIB_W-1:0] contrib_re_o,  // two cycles after err_i
+    output logic [TAPS-1:0][CONTRIB_W-1:0] contrib_re_o,  // two cycles after the errors
     output logic [TAPS-1:0][CONTRIB_W-1:0] contrib_im_o
 );
 
@@ -20,6 +24,18 @@ module pf_adapt_grad
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [CONTRIB_W-1:0] contrib_t;
 
+  // ERROR CHOICE
+  cplx_t [ADAPT_SYMS-1:0] err;
+
+  always_comb begin
+    for (int s = 0; s < ADAPT_SYMS; s++) begin
+      err[s] = dd_i ? err_dd_i[s] : err_ring_i[s];
+      if (zero_i) begin
+        err[s] = '0;
+      end
+    end
+  end
+
   // OPERANDS
   // Each filter keeps its own copy of its error and window registers, so
   // that the products start at a register inside the module.
@@ -27,7 +43,7 @@ module pf_adapt_grad
   csample_t [ADAPT_SYMS-1:0][TAPS-1:0] window_q;
 
   always_ff @(posedge clk_i) begin
-    err_q    <= err_i;
+    err_q    <= err;
     window_q <= window_i;
   end
 

@@ -11,6 +11,8 @@ rtl/pf_sched.sv
 rtl/pf_ctx_store.sv
 rtl/pf_ffe_lane.sv
 rtl/pf_ffe.sv
+rtl/pf_adapt_radii.sv
+rtl/pf_adapt_ctrl.sv
 rtl/pf_adapt_cma.sv
 rtl/pf_adapt_delay.sv
 rtl/pf_adapt_dd.sv
