@@ -36,7 +36,7 @@ Units
    * - ``pf_ffe``, ``pf_ffe_lane``
      - 2x2 butterfly, one lane module per output symbol
      - none
-   * - ``pf_adapt``, ``pf_adapt_cma``
+   * - ``pf_adapt`` and its ``pf_adapt_*`` modules
      - CMA, radius-directed and decision-directed errors, gradient
        accumulation, updates
      - accumulators, period count, mode
@@ -730,10 +730,13 @@ clock.
 
    * - Cycle
      - Work
+   * - before 0
+     - ring radii of the block, formed from the FFE input's descriptor and
+       carried in the lane delay line
    * - 0
-     - block index and period end, each ring number times ``L``
+     - block index and period end
    * - 1
-     - period count and mode, ring radii of the block
+     - period count and mode, CMA radius in place of the rings in CMA mode
    * - 0 to 5
      - modulus errors (``pf_adapt_cma``) and decision-directed errors
        (``pf_rotate`` and one register) side by side
@@ -751,9 +754,10 @@ clock.
      - orthogonality constraint, update registered at ``t0 + 70``
 
 The pipeline is split into modules of its own, so that each can be
-synthesized and laid out alone at the min build. ``pf_adapt`` keeps the
-descriptor line, the period count and mode, the ring radii, the
-``pf_adapt_cma`` instances, the choice of error and the update registers.
+synthesized and laid out alone at the min build. ``pf_adapt`` holds no logic
+of its own. It connects the modules below and the eight ``pf_adapt_cma``
+instances, and carries the simulation checks that tie the three inputs, the
+window read and the update to their cycles.
 
 .. list-table::
    :header-rows: 1
@@ -762,18 +766,28 @@ descriptor line, the period count and mode, the ring radii, the
      - Instances
      - Cycles
      - Work
+   * - ``pf_adapt_radii``
+     - 1
+     - ``AT_FFE`` to ``AT_FOE``
+     - ring radii of the block's format and ``sym_level``
    * - ``pf_adapt_delay``
      - 1
      - before 0, 5
-     - both delay lines with their pointers
+     - both delay lines with their pointers, the ring radii beside the lanes
+   * - ``pf_adapt_ctrl``
+     - 1
+     - 0 to 13
+     - descriptor line, period end, period count and mode, CMA radius, error
+       choice flags, step size, update header
    * - ``pf_adapt_dd``
      - 1
      - 0 to 5
      - decision-directed errors and their eight forward rotators
    * - ``pf_adapt_grad``
      - 4, one per filter
-     - 7, 8
-     - error and window registers, products, sum over the adapted lanes
+     - 6 to 8
+     - error choice, error and window registers, products, sum over the
+       adapted lanes
    * - ``pf_adapt_bank``
      - 1
      - 8, 9
@@ -802,8 +816,24 @@ One ``pf_adapt_cma`` per output and adapted lane forms
 - Otherwise they are the format's rings, ``(r*L*L) >>> 8``, with the list
   padded to three by repeating its last ring.
 
-The products ``r*L`` are registered in cycle 0 and multiplied by ``L`` in
-cycle 1, because ``L*L`` straight from the input port missed the clock.
+The rings depend only on the configuration, so ``pf_adapt_radii`` forms them
+while the block is still in the FFE, from the descriptor that ``pf_adapt``
+sees at ``AT_FFE``. It registers ``L``, squares it, forms the four rings as a
+shift and at most one add of the square each, and picks the format's list,
+one stage each, then waits until ``AT_FOE``. The list is written into the
+lane delay line beside the block's lanes and read back with them in cycle 0.
+The rings a block uses are therefore those of its own snapshot, also when a
+commit or a soft reset changes ``sym_level`` or the format between two
+blocks of a context. A check compares them with the block's descriptor in
+every simulation. In cycle 1 the CMA radius replaces them in CMA mode, so no
+product of configuration fields is left in the adaptation's own stages.
+The list adds 57 bits to the lane line, whose 192 bits filled three macro
+tiles, so it takes a fourth.
+
+Formed from the phase search's descriptor, as ``r*L`` in cycle 0 and times
+``L`` in cycle 1, the rings missed 425 MHz by 188 ps in the synthesis of the
+whole min build (``make gate-synth``), where synthesis built their adders as
+ripple chains.
 
 Ring ``k`` is taken over ring ``k+1`` when ``2m <= rad(k) + rad(k+1)``, which
 keeps the smaller ring on a tie. Because the radii ascend, the first ``k``
@@ -817,12 +847,14 @@ the gain, the product stage missed the clock by 54 ps
 register. Merging the gains and the choice into one stage to make room
 missed by 19 ps, because synthesis then shared one subtractor behind the
 choice. With four pieces no path of the unit is among the 20 worst of
-``pf_adapt``, which start at +79 ps in the gradient bank.
+``pf_adapt``, which start at +234 ps in the gradient products of a filter.
 
 The Y error is zero in CMA mode and, for DP-BPSK, in every mode. The same
 condition replaces the Y rows of the update by the constrained copies of the
-X rows in cycle 12. ``mu_dd`` applies in decision-directed mode and
-``mu_cma`` in CMA and radius-directed mode.
+X rows in cycle 12. ``pf_adapt_ctrl`` registers the choice as two flags per
+output (decision-directed error, no error), and each filter makes the choice
+in front of its own error register. ``mu_dd`` applies in decision-directed
+mode and ``mu_cma`` in CMA and radius-directed mode.
 
 The gradient bank holds one set of ``4*TAPS`` complex 30-bit accumulators
 per context in flops. Blocks of one context can arrive back to back, so the
