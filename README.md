@@ -144,7 +144,7 @@ inside the engine. The slack is the timing report's.
 | `pf_bps` | +67 ps | rotator phasor register to its product | 989,072 | 135,554 |
 | `pf_pilot` | +191 ps | hunt table write in stage 1 | 92,742 | 14,928 |
 | `pf_demap` | +65 ps | pilot mask to the LLR register | 85,275 | 12,217 |
-| `pf_adapt` | +78 ps | block descriptor to the ring radii | 319,652 | 54,725 |
+| `pf_adapt` | +234 ps | filter error register to its gradient products | 317,934 | 54,940 |
 | `pf_egress` | +273 ps | read pointer to `m_axis_tuser_o` | 44,143 | 9,135 |
 
 ### Layout
@@ -167,14 +167,20 @@ min build:
 - `pf_cordic`, the frequency estimator's angle.
 - `pf_adapt_cma`, the CMA ring error of one adapted symbol (eight in the
   adaptation).
+- `pf_adapt_radii`, the ring radii formed ahead of the adaptation, and
+  `pf_adapt_ctrl`, the adaptation's descriptor line, period end, period
+  count and mode, CMA radius, error choice flags, step size and update
+  header.
 - `pf_rotate_forward`, `pf_rotate` with `IN_W=15`, `OUT_W=12` and
   `FORWARD=1`, the adaptation's forward rotator (eight).
-- `pf_adapt_delay`, the adaptation's two delay lines (17 register file
+- `pf_adapt_delay`, the adaptation's two delay lines (18 register file
   macros), `pf_adapt_dd`, its decision-directed errors with their eight
-  rotators, `pf_adapt_grad`, the products and lane sums of one filter (four
-  in the adaptation), `pf_adapt_bank`, the gradient bank, and
-  `pf_adapt_step`, the step-size rounding, saturation and orthogonality
-  constraint.
+  rotators, `pf_adapt_grad`, the error choice, products and lane sums of
+  one filter (four in the adaptation), `pf_adapt_bank`, the gradient bank,
+  and `pf_adapt_step`, the step-size rounding, saturation and orthogonality
+  constraint. `pf_adapt` holds no logic of its own, only these instances
+  and simulation checks, so with these pieces the whole adaptation is laid
+  out.
 - `pf_foe_delay` and `pf_bps_delay`, `pf_delay_ram` as the frequency
   estimator's symbol delay (384 bits, lag 25, in register file macros) and
   as the phase search's (192 bits, lag 9, in flops, one per polarization).
@@ -205,14 +211,18 @@ proved equal to its RTL by `make equiv-PIECE`.
 | `pf_bps_delay` | 12,188 | 1,798 | 49% | 1,127 / 1,265 | 37 / 38 | 0 | 0 |
 | `pf_adapt_delay` | 5,929 | 4,540 | 51% | 934 / 1,042 | 35 / 33 | 0 | 0 |
 | `pf_adapt_dd` | 25,277 | 3,345 | 48% | 585 / 1,071 | 47 / 21 | 0 | 0 |
-| `pf_adapt_grad` | 29,921 | 4,088 | 50% | 108 / 769 | 45 / 49 | 0 | 0 |
+| `pf_adapt_grad` | 30,198 | 4,099 | 50% | 98 / 763 | 34 / 55 | 0 | 0 |
 | `pf_adapt_bank` | 31,694 | 4,546 | 54% | 337 / 1,166 | 47 / 28 | 0 | 0 |
 | `pf_adapt_step` | 26,166 | 3,339 | 51% | 952 / 1,189 | 51 / 22 | 0 | 0 |
+| `pf_adapt_radii` | 826 | 125 | 50% | 1,171 / 1,313 | 46 / 26 | 0 | 0 |
+| `pf_adapt_ctrl` | 1,886 | 300 | 51% | 969 / 1,200 | 35 / 22 | 0 | 0 |
 
 Every row is from `make pnr-PIECE` (run by `make pnr`), read by
 `make pnr-report`. `pf_pilot`, `pf_adapt_cma` and `pf_egress` were laid
-out again after the latest changes to their RTL, and the five adaptation
-pieces after the adaptation engine was split into them. The cells are those of the routed
+out again after the latest changes to their RTL. `pf_adapt_delay` and
+`pf_adapt_grad` were laid out again, and `pf_adapt_radii` and
+`pf_adapt_ctrl` for the first time, after the ring radii moved ahead of the
+adaptation and the rest of `pf_adapt`'s logic into modules. The cells are those of the routed
 design without fill and tap cells, so they include the buffers of the clock
 tree and of timing repair. `pf_ctx_store` also holds 27 register file macros
 and `pf_foe_delay` nine. `make pnr` also prints each piece's synthesized
@@ -223,10 +233,11 @@ loaded 8-core machine.
 
 | result | value | measured by |
 |---|---|---|
-| synthesis of the min build, ASAP7 slow corner | 698,486 cells, 110,102 um2, worst setup slack -188 ps (the adaptation's ring radii) | `make gate-synth` |
+| synthesis of the min build, ASAP7 slow corner | 697,306 cells, 110,487 um2, worst setup slack -105 ps (FFE sample register to a lane's product stage) | `make gate-synth` |
+| failing endpoints of the same synthesis | 82, all in the FFE; the adaptation's worst path is +73 ps (gradient bank forward flag to the accumulators), and paths from its ring radii +500 ps | the synthesis script of `make gate-synth` run by hand with a one-line-per-endpoint timing report added |
 | `share_4` on the synthesized min build, against the model | pass, 600 beats checked | `make gate-test` |
 | control outputs from an unknown start, synthesized min build | known in all 65 checks, in reset and over 64 cycles after it | `make reset-check` |
-| routed netlists proved equal to the RTL | 21 of 21 pieces | `make equiv` (within `make pnr`), and `make equiv-PIECE` for each piece laid out again |
+| routed netlists proved equal to the RTL | 23 of 23 pieces | `make equiv` (within `make pnr`), and `make equiv-PIECE` for each piece laid out again |
 
 ## Release status
 
@@ -246,8 +257,8 @@ targets, and part of the logic of three units has not been laid out.
 | planted faults, 30 rows | 29 killed, 1 waived as equivalent (m40), none survived | `make mutants` |
 | whole-engine synthesis at 425 MHz, default build | not met: -205 ps, 2,985,900 cells, 458,359 um2 | `make synth` |
 | each unit alone at 425 MHz, default build | 10 of 11 units meet, `pf_ffe` misses by 85 ps | `make synth-unit UNIT=...` |
-| layout of the min build's pieces, WC and BC | 21 of 21 pieces met, no DRC, nothing unrouted | `make pnr` |
-| routed netlists equal to their RTL | 21 of 21 pieces proved | `make equiv` (within `make pnr`) |
+| layout of the min build's pieces, WC and BC | 23 of 23 pieces met, no DRC, nothing unrouted | `make pnr` |
+| routed netlists equal to their RTL | 23 of 23 pieces proved | `make equiv` (within `make pnr`) |
 | gate-level top-level test, synthesized min build | `share_4` passes | `make gate-test` |
 | control outputs from an unknown start, synthesized min build | all known | `make reset-check` |
 | review findings | every row names its test or run and its state | `doc/design_review.rst` |
@@ -263,12 +274,6 @@ targets, and part of the logic of three units has not been laid out.
   met. In the whole engine (`make synth`, default build) the worst setup
   slack is -205 ps, and the 20 worst paths are all in this FFE stage. No
   timing has been run on the whole engine after placement.
-- In the whole-engine synthesis of the min build (`make gate-synth`) the
-  adaptation's ring radii (`radius_q`, a product of configuration fields
-  formed from the block's descriptor) miss by 188 ps, where the same path
-  in `pf_adapt` of the default build alone meets by 78 ps. The synthesis
-  built its adders as ripple chains there. The radii depend only on the
-  configuration, so they can be formed stages earlier; that is not done.
 - The synthesis tool's own estimate and its timing report disagree by 100 to
   350 ps on the large units, and small changes of the RTL move a unit's
   slack by 50 to 100 ps. The figures above are from the timing report.
@@ -300,10 +305,8 @@ targets, and part of the logic of three units has not been laid out.
   nets on all 34 RAM macros.
 - Layout covers the min build only, and not all of it. Outside the pieces,
   the frequency estimator's squaring, averages and angle steps, the phase
-  search's windows, unwrap and decisions, the FFE's descriptor line and
-  `pf_adapt`'s own logic (descriptor line, period count, mode, ring radii,
-  error choice and update registers) have not been laid out, because they
-  sit in the units' own modules. `pf_bps_decide` has no clock, so it stays
+  search's windows, unwrap and decisions and the FFE's descriptor line have
+  not been laid out, because they sit in the units' own modules. `pf_bps_decide` has no clock, so it stays
   with its unit. No piece is timed in the engine's context, so paths
   between units are timed only against the 40% port budgets.
 - Only the phase search derotator with a phasor offset of 0 is laid out;
