@@ -4,6 +4,7 @@
 
 module pf_ffe
   import pf_pkg::*;
+  import pf_ffe_pkg::*;
 (
     input  logic       clk_i,
     input  logic       rst_ni,
@@ -14,39 +15,40 @@ module pf_ffe
     output sym_block_t y_o
 );
 
-  // INPUT REGISTER
-  logic       valid_q;
-  ext_block_t ext_q;
-  taps_t      taps_q;
+  // INPUT REGISTERS
+  logic                         valid;
+  booth_span_t [FFE_GROUPS-1:0] span;
+  taps_t       [FFE_GROUPS-1:0] group_taps;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= 1'b0;
-    end else begin
-      valid_q <= desc_i.valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    ext_q  <= ext_i;
-    taps_q <= taps_i;
-  end
+  pf_ffe_input u_input (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(desc_i.valid),
+      .ext_i  (ext_i),
+      .taps_i (taps_i),
+      .valid_o(valid),
+      .span_o (span),
+      .taps_o (group_taps)
+  );
 
   // LANES
   for (genvar k = 0; k < P; k++) begin : g_lane
-    csample_t [POLS-1:0][TAPS-1:0] window;
-    cplx_t    [POLS-1:0]           y;
+    localparam int unsigned Group = k / FFE_GROUP_LANES;
+    localparam int unsigned First = 2 * (k % FFE_GROUP_LANES);
+
+    booth_window_t            window;
+    cplx_t         [POLS-1:0] y;
 
     for (genvar i = 0; i < POLS; i++) begin : g_pol
-      assign window[i] = ext_q[i][2*k+TAP_OFFSET+:TAPS];
+      assign window[i] = span[Group][i][First+:TAPS];
     end
 
     pf_ffe_lane u_lane (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
-        .valid_i (valid_q),
+        .valid_i (valid),
         .window_i(window),
-        .taps_i  (taps_q),
+        .taps_i  (group_taps[Group]),
         .y_o     (y)
     );
 

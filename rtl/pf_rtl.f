@@ -1,5 +1,6 @@
 rtl/pf_pkg.sv
 rtl/pf_trig_pkg.sv
+rtl/pf_ffe_pkg.sv
 rtl/pf_ram_1r1w.sv
 rtl/pf_reset_sync.sv
 rtl/pf_rotate.sv
@@ -9,6 +10,7 @@ rtl/pf_regs.sv
 rtl/pf_ingress.sv
 rtl/pf_sched.sv
 rtl/pf_ctx_store.sv
+rtl/pf_ffe_input.sv
 rtl/pf_ffe_lane.sv
 rtl/pf_ffe.sv
 rtl/pf_adapt_cma.sv
