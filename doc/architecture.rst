@@ -33,7 +33,7 @@ Units
    * - ``pf_ctx_store``
      - taps and pending updates, FFE tails
      - taps (flops), pending updates (RAM), tails (flops)
-   * - ``pf_ffe``, ``pf_ffe_lane``
+   * - ``pf_ffe``, ``pf_ffe_input``, ``pf_ffe_lane``
      - 2x2 butterfly, one lane module per output symbol
      - none
    * - ``pf_adapt``, ``pf_adapt_cma``
@@ -493,10 +493,10 @@ indexed by context are ``[CONTEXTS-1:0]``.
 FFE
 ---
 
-``pf_ffe`` holds one ``pf_ffe_lane`` per output symbol and a descriptor line
-(``pf_desc_line``) of ``LAT_FFE`` stages. The extended samples and the taps
-are registered once in ``pf_ffe`` and shared by the lanes. A lane has three
-logic stages and pads the rest of the budget with registers.
+``pf_ffe`` only connects its parts: the input registers (``pf_ffe_input``),
+one ``pf_ffe_lane`` per output symbol and a descriptor line
+(``pf_desc_line``) of ``LAT_FFE`` stages. The FFE holds no per-context state.
+Taps and the extended samples come with the block from ``pf_ctx_store``.
 
 .. list-table::
    :header-rows: 1
@@ -504,32 +504,81 @@ logic stages and pads the rest of the budget with registers.
    * - Stage
      - Work
    * - 1
-     - input register of the samples and taps
+     - input registers: the samples as radix-4 Booth digits, and the taps,
+       one copy per group of lanes
    * - 2
-     - the four products of each tap (both inputs, real and imaginary parts)
-       summed into one term
+     - the partial products of the four products of each tap (both inputs,
+       real and imaginary parts), reduced by full adders to a sum word and a
+       carry word
    * - 3
-     - the ``TAPS`` terms and the rounding half summed into the 28-bit
-       accumulator
+     - the ``2*TAPS`` words of the terms and one constant reduced by full
+       adders to two words
    * - 4
+     - the final add into the 28-bit accumulator
+   * - 5
      - shift by ``FFE_SHIFT`` and saturation to 12 bits
-   * - 5, 6
+   * - 6
      - padding
 
-The FFE holds no per-context state. Taps and the extended samples come with
-the block from ``pf_ctx_store``.
+No carry-propagate adder follows a product in the same cycle. Stages 2 and 3
+are trees of full adders written out in the RTL, and the only carry chain of
+the datapath is the add of stage 4, which starts and ends at a register.
 
-Stage 2 holds the FFE's worst path in synthesis of the unit alone, -85 ps at
-425 MHz (``make synth-unit UNIT=pf_ffe``). It runs from a sample register,
-which feeds the partial products of many multipliers, through the adder tree
-and its carry chain. Two other forms came out slower, and we kept this one:
+Booth digits
+~~~~~~~~~~~~
 
-- a window register in every lane, kept apart from its neighbours (-223 ps)
-- the products split at the middle of the sample, with the high and low sums
-  added in the accumulator (-235 ps)
+Each 8-bit sample component is recoded ahead of the input register into four
+radix-4 Booth digits from -2 to 2, each held as three bits (``neg``, ``two``,
+``one``, ``booth_digit_t`` in ``pf_ffe_pkg``). A digit of 0 may carry
+``neg``, which the rows below handle as -0. The product ``h.im * -x.im`` of
+the real part takes the digits of ``x.im`` with every ``neg`` inverted.
 
-In both, synthesis judged the stage met by its own layout estimate and built
-the last carry chain as a ripple, which its timing report then finds late.
+Row ``j`` of a product is the tap or twice the tap (13 bits), inverted when
+``neg`` is set, shifted left by ``2j``. The missing +1 of an inverted row is
+placed in a free column of the next row, below its lowest bit, and that of
+the last row in a word of its own. The sign bit of every row is inverted, so
+that the rows are unsigned and need no sign extension. This leaves a weight of
+``-2^12 * 4^j`` for each row, which is added back as a constant.
+
+A term is then 16 rows and four words of one bit, 20 in all, below ``2^22``.
+Full adders reduce them in queue order, each taking the next three words and
+appending its sum and carry, which gives the seven levels of a Wallace tree.
+The sum and carry word of every term (22 bits each) are registered.
+
+Stage 3 reduces the ``2*TAPS`` words of each output component and one
+constant, the rounding half less the sign weights of all rows, in the same
+way at 28 bits, modulo ``2^28``. The exact sum fits in 26 bits, so the final
+add gives the accumulator of the specification, and the result is bit-exact.
+
+Lane groups
+~~~~~~~~~~~
+
+The lanes form groups of four (``FFE_GROUP_LANES``). Each group has its own
+copy of the taps and of the digits of the ``TAPS + 6`` samples that its
+lanes read, so that no input register drives more than one group. The copies
+are equal registers, and synthesis joins equal registers unless they carry
+the ``keep`` attribute, which ``pf_ffe_input`` sets on them. In the netlist
+of ``make synth-unit UNIT=pf_ffe`` all eight copies are present, and a trace
+of the netlist from each of their 14,976 register bits reaches registers of
+its own group's lanes only.
+
+Timing
+~~~~~~
+
+The unit alone meets 425 MHz with 672 ps to spare, in 1,319,161 cells and
+196,407 um2 (``make synth-unit UNIT=pf_ffe``). The worst path is the final
+add of stage 4, which synthesis builds as a ripple chain. By the synthesis
+tool's own layout estimate the latest path runs from a group's digit register
+into the term registers of stage 2.
+
+The form before this one left the sum of each tap's four products to
+synthesis as a complete add behind the multipliers, which it built as a ripple
+chain. It missed by 85 ps in 1,030,909 cells and 150,924 um2, and five
+variants of it (a complex product per stage, negated samples for output Y,
+each real product in its own stage, a kept window register per lane, the
+products split at the middle of the sample) did not meet either. The
+carry-save form costs about 30% more area, mostly in the full adders of the
+two trees and in the registered sum and carry words of stage 2.
 
 Pilot unit
 ----------
