@@ -558,9 +558,9 @@ copy of the taps and of the digits of the ``TAPS + 6`` samples that its
 lanes read, so that no input register drives more than one group. The copies
 are equal registers, and synthesis joins equal registers unless they carry
 the ``keep`` attribute, which ``pf_ffe_input`` sets on them. In the netlist
-of ``make synth-unit UNIT=pf_ffe`` all eight copies are present, and a trace
-of the netlist from each of their 14,976 register bits reaches registers of
-its own group's lanes only.
+of ``make synth-unit UNIT=pf_ffe`` all eight copies are present, and
+``make ffe-groups`` traces the netlist forward from each of their 14,976
+register bits and finds only registers of that group's own lanes.
 
 Timing
 ~~~~~~
