@@ -227,12 +227,14 @@ elab: $(PF_ELAB_TARGETS)
 # fails on a missing or unreadable report and on any piece that misses. Not
 # run in CI.
 PF_PNR_PIECES ?= pf_sched pf_regs pf_ingress pf_ctx_store pf_demap pf_egress pf_pilot \
-  pf_ffe_lane pf_bps_dist pf_bps_argmin pf_rotate pf_cordic pf_adapt_cma \
-  pf_rotate_forward pf_foe_delay pf_bps_delay \
+  pf_ffe_input pf_ffe_lane pf_ffe_desc_line pf_bps_dist pf_bps_argmin pf_rotate pf_cordic \
+  pf_adapt_cma pf_rotate_forward pf_foe_delay pf_bps_delay \
   pf_adapt_delay pf_adapt_dd pf_adapt_grad pf_adapt_bank pf_adapt_step
 
 # Pieces whose module is built with other parameters than its defaults, as
 # its instances are in the min build
+PF_PIECE_MODULE_pf_ffe_desc_line  := pf_desc_line
+PF_PIECE_PARAMS_pf_ffe_desc_line  := DEPTH=6
 PF_PIECE_MODULE_pf_rotate_forward := pf_rotate
 PF_PIECE_PARAMS_pf_rotate_forward := IN_W=15 OUT_W=12 FORWARD=1
 PF_PIECE_MODULE_pf_foe_delay      := pf_delay_ram

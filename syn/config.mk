@@ -22,6 +22,13 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
+# The FFE's input registers have about 4,000 ports on 1,000 um2 of cells,
+# more than the edge of the die can hold at 45% with a pin on every second
+# track. That piece takes a larger die and a pin on every track.
+ifeq ($(PF_PIECE),pf_ffe_input)
+export CORE_UTILIZATION ?= 30
+export PLACE_PINS_ARGS  ?= -min_distance 1 -min_distance_in_tracks
+endif
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY    ?= 0.60
 export CORE_MARGIN      ?= 2
