@@ -81,7 +81,9 @@ coverage report, the planted faults and the formal proofs.
   the engine, bit-exact against the model).
 - `make synth` synthesizes the default build for ASAP7 at the slow corner, and
   `make synth-unit UNIT=pf_foe` one unit alone with the same libraries and
-  constraints.
+  constraints. `make ffe-groups` then checks in the netlist of
+  `make synth-unit UNIT=pf_ffe` that each FFE lane group has its own input
+  registers.
 - `make pnr` lays out the min build piece by piece for ASAP7 with
   OpenROAD-flow-scripts under the router, times each piece at the slow (WC)
   and fast (BC) corners, proves each routed netlist equal to its RTL
@@ -125,7 +127,7 @@ Each figure names the target that measured it. Nothing else is claimed.
 | commit lowering `foe_alpha` from 9 to 1 | relock after 384 symbols | `make foe_alpha_commit` |
 | isolation, 8 contexts at 4 slots, one sink stalled 20,000 cycles | the other seven bit-identical to the model, DP-QPSK and mixed formats | `make multi_context_isolation multi_context_isolation_formats` |
 | CI on this 8-core machine, loaded by a synthesis run | lint, test and elab 762 s; mutants and formal about 180 s | `.ci/run` |
-| synthesis of the whole engine, default build, ASAP7 slow corner | 2,985,900 cells, 458,359 um2, worst setup slack -205 ps (not met), FFE sample register to the product stage | `make synth` |
+| synthesis of the whole engine, default build, ASAP7 slow corner, before the FFE's carry-save products | 2,985,900 cells, 458,359 um2, worst setup slack -205 ps (not met), FFE sample register to the product stage | `make synth` |
 | worst setup slack of each unit alone | table below | `make synth-unit UNIT=...` |
 
 Synthesis of each unit alone, default build, ASAP7 slow corner, with buffer
@@ -139,7 +141,7 @@ inside the engine. The slack is the timing report's.
 | `pf_regs` | +105 ps | `pwrite_i` to `req_o`, port to port | 9,065 | 1,476 |
 | `pf_ingress` | +78 ps | `s_axis_tvalid_i` to `drop_count_o`, port to port | 7,560 | 4,839 |
 | `pf_ctx_store` | +51 ps | merge of the update into the stored taps | 91,085 | 21,948 |
-| `pf_ffe` | -85 ps | sample register to the product stage | 1,030,909 | 150,924 |
+| `pf_ffe` | +672 ps | final add of the accumulator (stage 4) | 1,319,161 | 196,407 |
 | `pf_foe` | +48 ps | `v` register to the `w` products | 365,794 | 54,510 |
 | `pf_bps` | +67 ps | rotator phasor register to its product | 989,072 | 135,554 |
 | `pf_pilot` | +191 ps | hunt table write in stage 1 | 92,742 | 14,928 |
@@ -158,7 +160,11 @@ estimator and adaptation are larger, so their largest modules are laid out
 alone, each with the parameters that its instances have in the elaborated
 min build:
 
-- `pf_ffe_lane`, one of the eight FFE lanes.
+- `pf_ffe_input`, the FFE's input registers with the Booth digits and taps
+  of its two lane groups, `pf_ffe_lane`, one of the eight FFE lanes, and
+  `pf_ffe_desc_line`, `pf_desc_line` with `DEPTH=6` (`LAT_FFE`), the FFE's
+  descriptor line. `pf_ffe` holds no logic of its own, so these three cover
+  the FFE.
 - `pf_bps_dist`, the test-phase distances of one polarization (two in the
   phase search), and `pf_bps_argmin`, its best-phase search.
 - `pf_rotate` with its default parameters, the frequency estimator's
@@ -194,7 +200,9 @@ proved equal to its RTL by `make equiv-PIECE`.
 | `pf_demap` | 25,165 | 3,483 | 50% | 809 / 1,249 | 30 / 21 | 0 | 0 |
 | `pf_egress` | 15,021 | 2,219 | 49% | 382 / 891 | 15 / 23 | 0 | 0 |
 | `pf_pilot` | 30,275 | 4,538 | 51% | 978 / 1,222 | 38 / 16 | 0 | 0 |
-| `pf_ffe_lane` | 23,797 | 3,221 | 49% | 161 / 811 | 56 / 24 | 0 | 0 |
+| `pf_ffe_input` | 11,628 | 1,387 | 43% | 1,157 / 1,272 | 21 / 48 | 0 | 0 |
+| `pf_ffe_lane` | 27,457 | 3,963 | 47% | 603 / 1,031 | 55 / 23 | 0 | 0 |
+| `pf_ffe_desc_line` | 2,458 | 327 | 59% | 418 / 446 | 20 / 24 | 0 | 0 |
 | `pf_bps_dist` | 45,133 | 6,197 | 48% | 606 / 1,043 | 55 / 22 | 0 | 0 |
 | `pf_bps_argmin` | 520 | 58 | 59% | 240 / 850 | 62 / 28 | 0 | 0 |
 | `pf_rotate` | 2,714 | 350 | 49% | 558 / 1,003 | 31 / 30 | 0 | 0 |
@@ -211,13 +219,17 @@ proved equal to its RTL by `make equiv-PIECE`.
 
 Every row is from `make pnr-PIECE` (run by `make pnr`), read by
 `make pnr-report`. `pf_pilot`, `pf_adapt_cma` and `pf_egress` were laid
-out again after the latest changes to their RTL, and the five adaptation
-pieces after the adaptation engine was split into them. The cells are those of the routed
-design without fill and tap cells, so they include the buffers of the clock
-tree and of timing repair. `pf_ctx_store` also holds 27 register file macros
+out again after the latest changes to their RTL, the five adaptation
+pieces after the adaptation engine was split into them, and `pf_ffe_lane`
+after the FFE's products were rebuilt in carry-save form, when
+`pf_ffe_input` and `pf_ffe_desc_line` were added. `pf_ffe_input` has about
+4,000 ports on 1,000 um2 of cells, so it is floorplanned at 30% utilization
+with a pin on every track (`syn/config.mk`). The cells are those of the
+routed design without fill and tap cells, so they include the buffers of
+the clock tree and of timing repair. `pf_ctx_store` also holds 27 register file macros
 and `pf_foe_delay` nine. `make pnr` also prints each piece's synthesized
-size. The largest are 41,196 (`pf_bps_dist`), 25,413 (`pf_pilot`) and
-25,350 (`pf_ctx_store`). The flow's steps took at most 64 s per piece, in
+size. The largest are 41,196 (`pf_bps_dist`), 25,714 (`pf_ffe_lane`) and
+25,413 (`pf_pilot`). The flow's steps took at most 64 s per piece, in
 under 1 GB, and 16 pieces took about 17 minutes, one at a time, on a
 loaded 8-core machine.
 
@@ -226,15 +238,16 @@ loaded 8-core machine.
 | synthesis of the min build, ASAP7 slow corner | 698,486 cells, 110,102 um2, worst setup slack -188 ps (the adaptation's ring radii) | `make gate-synth` |
 | `share_4` on the synthesized min build, against the model | pass, 600 beats checked | `make gate-test` |
 | control outputs from an unknown start, synthesized min build | known in all 65 checks, in reset and over 64 cycles after it | `make reset-check` |
-| routed netlists proved equal to the RTL | 21 of 21 pieces | `make equiv` (within `make pnr`), and `make equiv-PIECE` for each piece laid out again |
+| routed netlists proved equal to the RTL | 23 of 23 pieces | `make equiv` (within `make pnr`), and `make equiv-PIECE` for each piece laid out again |
 
 ## Release status
 
 We do not call this block released. The checks below were run on the
 version in this repository, and the known issues that follow keep it from
-release: 425 MHz is not met in synthesis by every unit alone, DP-16-QAM in
-`slips_formats` and one DP-16-QAM channel of the channel ranges miss their
-targets, and part of the logic of three units has not been laid out.
+release: 425 MHz has not been shown in synthesis of the whole engine,
+DP-16-QAM in `slips_formats` and one DP-16-QAM channel of the channel ranges
+miss their targets, and part of the logic of three units has not been laid
+out.
 
 | check | state | target |
 |---|---|---|
@@ -244,25 +257,24 @@ targets, and part of the logic of three units has not been laid out.
 | line, branch and cover-point coverage, 72 of 73 tests | 96.5% / 93.9% / 96.4% (239 of 248 bins), target 90% met | `make coverage` |
 | formal proofs, min build | 4 of 4 properties proved (three by k-induction, one by PDR) | `make formal` |
 | planted faults, 30 rows | 29 killed, 1 waived as equivalent (m40), none survived | `make mutants` |
-| whole-engine synthesis at 425 MHz, default build | not met: -205 ps, 2,985,900 cells, 458,359 um2 | `make synth` |
-| each unit alone at 425 MHz, default build | 10 of 11 units meet, `pf_ffe` misses by 85 ps | `make synth-unit UNIT=...` |
-| layout of the min build's pieces, WC and BC | 21 of 21 pieces met, no DRC, nothing unrouted | `make pnr` |
-| routed netlists equal to their RTL | 21 of 21 pieces proved | `make equiv` (within `make pnr`) |
+| whole-engine synthesis at 425 MHz, default build, before the FFE's carry-save products | not met: -205 ps, 2,985,900 cells, 458,359 um2 | `make synth` |
+| each unit alone at 425 MHz, default build | 11 of 11 units meet | `make synth-unit UNIT=...` |
+| layout of the min build's pieces, WC and BC | 23 of 23 pieces met, no DRC, nothing unrouted | `make pnr` |
+| routed netlists equal to their RTL | 23 of 23 pieces proved | `make equiv` (within `make pnr`) |
 | gate-level top-level test, synthesized min build | `share_4` passes | `make gate-test` |
 | control outputs from an unknown start, synthesized min build | all known | `make reset-check` |
 | review findings | every row names its test or run and its state | `doc/design_review.rst` |
 
 ## Known issues
 
-- 425 MHz is not met by `pf_ffe` alone (-85 ps, `make synth-unit
-  UNIT=pf_ffe`). The path runs from the sample input register, which drives
-  many multipliers, into the stage that sums the four products of each tap.
-  Five restructurings were tried (a complex product per stage, negated
-  samples for output Y, each real product in its own stage, a kept window
-  register per lane, products split at the middle of the sample), and none
-  met. In the whole engine (`make synth`, default build) the worst setup
-  slack is -205 ps, and the 20 worst paths are all in this FFE stage. No
-  timing has been run on the whole engine after placement.
+- The whole engine (`make synth`, default build) missed 425 MHz by 205 ps,
+  with the 20 worst paths in the FFE's product stage. That stage has since
+  been rebuilt from Booth rows and carry-save trees, and `pf_ffe` alone now
+  meets with 672 ps to spare (`make synth-unit UNIT=pf_ffe`), but `make
+  synth`, `make gate-synth`, `make gate-test` and `make reset-check` have
+  not been run again. The FFE grew from 150,924 to 196,407 um2
+  (1,030,909 to 1,319,161 cells) with the change. No timing has been run on
+  the whole engine after placement.
 - In the whole-engine synthesis of the min build (`make gate-synth`) the
   adaptation's ring radii (`radius_q`, a product of configuration fields
   formed from the block's descriptor) miss by 188 ps, where the same path
@@ -300,7 +312,7 @@ targets, and part of the logic of three units has not been laid out.
   nets on all 34 RAM macros.
 - Layout covers the min build only, and not all of it. Outside the pieces,
   the frequency estimator's squaring, averages and angle steps, the phase
-  search's windows, unwrap and decisions, the FFE's descriptor line and
+  search's windows, unwrap and decisions and
   `pf_adapt`'s own logic (descriptor line, period count, mode, ring radii,
   error choice and update registers) have not been laid out, because they
   sit in the units' own modules. `pf_bps_decide` has no clock, so it stays
