@@ -26,19 +26,13 @@ module pf_bps
   localparam int unsigned ROTATE_AT = INDEX_AT;  // the rotator registers its table lookup
   localparam int unsigned DECIDE_AT = ROTATE_AT + ROTATE_LAT;
   localparam int unsigned SYM_LAG = ROTATE_AT - IN_AT - 1;  // write to read, the read adds one cycle
+  localparam int unsigned THETA_LAG = DECIDE_AT - INDEX_AT - 1;
 
   localparam int unsigned ERR_MAX = BPS_DIST_CAP * BPS_DIST_CAP;
   localparam int unsigned SUB_SUM_W = $clog2(SUB_LEN * 2 * ERR_MAX + 1);
   localparam int unsigned TEST_W = $clog2(PHASES);
-  localparam int unsigned MU_SHIFT = LUT_W - UNWRAP_W;  // 256/PHASES table units per test phase
-  localparam int unsigned THETA_SHIFT = PHASE_W - LUT_W;
 
   `PF_STATIC_ASSERT(Latency, DECIDE_AT + 1 == LAT_BPS, "BPS stages do not add up to LAT_BPS")
-  `PF_STATIC_ASSERT(WindowWidth, 2 ** BPS_SUM_W > 2 * SUB_LEN * 2 * ERR_MAX, "window overflows")
-  `PF_STATIC_ASSERT(UnwrapWidth, 2 ** UNWRAP_W == 4 * PHASES, "unwrap width")
-
-  typedef logic [SUB_SUM_W-1:0] sub_sum_t;
-  typedef logic [UNWRAP_W-1:0] unwrap_t;
 
   // DESCRIPTOR LINE
   pf_desc_t [LAT_BPS:0] stage_desc;
@@ -54,16 +48,8 @@ module pf_bps
 
   assign desc_o = stage_desc[LAT_BPS];
 
-  // INPUT REGISTER
-  // For the symbol delay. The distance units register the symbols with their multiples.
-  sym_block_t z_q;
-
-  always_ff @(posedge clk_i) begin
-    z_q <= z_i;
-  end
-
   // SUB-BLOCK SUMS
-  sub_sum_t [POLS-1:0][SUBS-1:0][PHASES-1:0] sums;
+  logic [POLS-1:0][SUBS-1:0][PHASES-1:0][SUB_SUM_W-1:0] sums;
 
   for (genvar p = 0; p < POLS; p++) begin : g_dist
     pf_bps_dist #(
@@ -78,39 +64,19 @@ module pf_bps
   end
 
   // WINDOWS
-  // The last sub-block sums of each block are kept for the first window of the next.
-  logic window_valid;
-  logic [CTX_W-1:0] window_ctx;
-  sub_sum_t [CONTEXTS-1:0][POLS-1:0][PHASES-1:0] tail_q;
-  sub_sum_t [POLS-1:0][PHASES-1:0] tail;
-  logic [POLS-1:0][SUBS-1:0][PHASES-1:0][BPS_SUM_W-1:0] window_q;
+  logic [POLS-1:0][SUBS-1:0][PHASES-1:0][BPS_SUM_W-1:0] window;
 
-  assign window_valid = stage_desc[WINDOW_AT].valid;
-  assign window_ctx = stage_desc[WINDOW_AT].ctx;
-  assign tail = stage_desc[WINDOW_AT].restart ? '0 : tail_q[window_ctx];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned c = 0; c < CONTEXTS; c++) begin
-        tail_q[c] <= '0;
-      end
-    end else if (window_valid) begin
-      for (int unsigned p = 0; p < POLS; p++) begin
-        tail_q[window_ctx][p] <= sums[p][SUBS-1];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned p = 0; p < POLS; p++) begin
-      for (int unsigned b = 0; b < PHASES; b++) begin
-        window_q[p][0][b] <= BPS_SUM_W'(tail[p][b]) + BPS_SUM_W'(sums[p][0][b]);
-        for (int unsigned j = 1; j < SUBS; j++) begin
-          window_q[p][j][b] <= BPS_SUM_W'(sums[p][j-1][b]) + BPS_SUM_W'(sums[p][j][b]);
-        end
-      end
-    end
-  end
+  pf_bps_window #(
+      .SUM_W(SUB_SUM_W)
+  ) u_window (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (stage_desc[WINDOW_AT].valid),
+      .ctx_i    (stage_desc[WINDOW_AT].ctx),
+      .restart_i(stage_desc[WINDOW_AT].restart),
+      .sums_i   (sums),
+      .window_o (window)
+  );
 
   // BEST TEST PHASE
   logic [POLS-1:0][SUBS-1:0][TEST_W-1:0] best;
@@ -122,125 +88,51 @@ module pf_bps
           .LATENCY(ARGMIN_LAT)
       ) u_argmin (
           .clk_i   (clk_i),
-          .values_i(window_q[p][j]),
+          .values_i(window[p][j]),
           .index_o (best[p][j])
       );
     end
   end
 
-  // STEPS
-  // Unwrap runs on u - PHASES/2, which starts at zero and gives the table index by a shift.
-  // Steps between sub-blocks of a block need no state, since u of sub-block j-1 is bh_(j-1)
-  // modulo PHASES, so only the first sub-block's step is left for the loop.
-  logic [POLS-1:0][TEST_W-1:0] first_q;
-  unwrap_t [POLS-1:0][SUBS-1:0] climb_q;
+  // UNWRAP AND PHASE INDEX
+  logic [POLS-1:0][SUBS-1:0][LUT_W-1:0] index;
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned p = 0; p < POLS; p++) begin
-      unwrap_t climb;
-      first_q[p] <= best[p][0] - TEST_W'(PHASES / 2);
-      climb = '0;
-      climb_q[p][0] <= '0;
-      for (int unsigned j = 1; j < SUBS; j++) begin
-        climb = climb + pf_step(best[p][j] - best[p][j-1]);
-        climb_q[p][j] <= climb;
-      end
-    end
-  end
+  pf_bps_unwrap u_unwrap (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .best_i   (best),
+      .valid_i  (stage_desc[UNWRAP_AT].valid),
+      .ctx_i    (stage_desc[UNWRAP_AT].ctx),
+      .restart_i(stage_desc[UNWRAP_AT].restart),
+      .format_i (stage_desc[UNWRAP_AT].cfg.format),
+      .index_o  (index)
+  );
 
-  // UNWRAP
-  logic unwrap_valid;
-  logic [CTX_W-1:0] unwrap_ctx;
-  unwrap_t [CONTEXTS-1:0][POLS-1:0] unwrap_state_q;
-  unwrap_t [POLS-1:0] unwrap_prev;
-  unwrap_t [POLS-1:0][SUBS-1:0] unwrap;
-  unwrap_t [POLS-1:0][SUBS-1:0] unwrap_q;
+  // PHASE OF THE ADAPTED SYMBOLS
+  phase_t [POLS-1:0][ADAPT_SYMS-1:0] theta;
 
-  assign unwrap_valid = stage_desc[UNWRAP_AT].valid;
-  assign unwrap_ctx   = stage_desc[UNWRAP_AT].ctx;
-  assign unwrap_prev  = stage_desc[UNWRAP_AT].restart ? '0 : unwrap_state_q[unwrap_ctx];
-
-  always_comb begin
-    for (int unsigned p = 0; p < POLS; p++) begin
-      unwrap_t first_step;
-      first_step = pf_step(first_q[p] - unwrap_prev[p][TEST_W-1:0]);
-      for (int unsigned j = 0; j < SUBS; j++) begin
-        unwrap[p][j] = unwrap_prev[p] + first_step + climb_q[p][j];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      unwrap_state_q <= '0;
-    end else if (unwrap_valid) begin
-      for (int unsigned p = 0; p < POLS; p++) begin
-        unwrap_state_q[unwrap_ctx][p] <= unwrap[p][SUBS-1];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    unwrap_q <= unwrap;
-  end
-
-  // PHASE INDEX
-  phase_t [POLS-1:0][ADAPT_SYMS-1:0] theta_q;
-  phase_t [ADAPT_SYMS-1:0] phi_line_q[INDEX_AT];
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned s = 0; s < ADAPT_SYMS; s++) begin
-      phi_line_q[0][s] <= phi_i[s*ADAPT_STRIDE];
-    end
-    for (int unsigned t = 1; t < INDEX_AT; t++) begin
-      phi_line_q[t] <= phi_line_q[t-1];
-    end
-  end
-
-  // A half-turn step is twice a quarter-turn one. The unwrapped phase keeps its 4*PHASES
-  // range, and the dropped top bit is a whole turn.
-  logic index_half;
-  logic [LUT_W-1:0] mu[POLS][SUBS];
-
-  assign index_half = pf_half_turn(stage_desc[INDEX_AT].cfg.format);
-
-  always_comb begin
-    for (int unsigned p = 0; p < POLS; p++) begin
-      for (int unsigned j = 0; j < SUBS; j++) begin
-        mu[p][j] = index_half ? {unwrap_q[p][j][UNWRAP_W-2:0], MU_SHIFT'(0), 1'b0}
-                              : {unwrap_q[p][j], MU_SHIFT'(0)};
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned p = 0; p < POLS; p++) begin
-      for (int unsigned s = 0; s < ADAPT_SYMS; s++) begin
-        theta_q[p][s] <= phi_line_q[INDEX_AT-1][s]
-            + {mu[p][s*ADAPT_STRIDE/SUB_LEN], THETA_SHIFT'(0)};
-      end
-    end
-  end
+  pf_bps_theta #(
+      .PHI_LAG  (INDEX_AT),
+      .THETA_LAG(THETA_LAG)
+  ) u_theta (
+      .clk_i  (clk_i),
+      .phi_i  (phi_i),
+      .index_i(index),
+      .theta_o(theta)
+  );
 
   // SYMBOL DELAY
-  // One delay line per polarization and sub-block. Each is small enough to be built from
-  // flops, so no RAM address net reaches every macro of the block.
   sym_block_t z_late;
 
-  for (genvar p = 0; p < POLS; p++) begin : g_delay_pol
-    for (genvar j = 0; j < SUBS; j++) begin : g_delay_sub
-      pf_delay_ram #(
-          .WIDTH($bits(cplx_t) * SUB_LEN),
-          .LAG  (SYM_LAG)
-      ) u_delay (
-          .clk_i (clk_i),
-          .rst_ni(rst_ni),
-          .we_i  (stage_desc[IN_AT].valid),
-          .data_i(z_q[p][j*SUB_LEN+:SUB_LEN]),
-          .data_o(z_late[p][j*SUB_LEN+:SUB_LEN])
-      );
-    end
-  end
+  pf_bps_delay #(
+      .LAG(SYM_LAG)
+  ) u_delay (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .z_i   (z_i),
+      .we_i  (stage_desc[IN_AT].valid),
+      .z_o   (z_late)
+  );
 
   // DEROTATION
   sym_block_t s;
@@ -256,7 +148,7 @@ module pf_bps
           .clk_i  (clk_i),
           .re_i   (z_late[p][k].re),
           .im_i   (z_late[p][k].im),
-          .index_i(mu[p][k/SUB_LEN]),
+          .index_i(index[p][k/SUB_LEN]),
           .re_o   (s[p][k].re),
           .im_o   (s[p][k].im)
       );
@@ -264,64 +156,20 @@ module pf_bps
   end
 
   // DECISIONS
-  localparam int unsigned THETA_DELAY = DECIDE_AT - INDEX_AT - 1;
-
-  phase_t [POLS-1:0][ADAPT_SYMS-1:0] theta_line_q[THETA_DELAY];
-  sym_block_t s_q;
-  pf_dd_feed_t feed_q;
-
-  always_ff @(posedge clk_i) begin
-    theta_line_q[0] <= theta_q;
-    for (int unsigned t = 1; t < THETA_DELAY; t++) begin
-      theta_line_q[t] <= theta_line_q[t-1];
-    end
-  end
-
-  for (genvar p = 0; p < POLS; p++) begin : g_feed_pol
-    for (genvar a = 0; a < ADAPT_SYMS; a++) begin : g_feed_lane
-      cdec_t decision;
-
-      pf_bps_decide u_decide (
-          .value_i   (s[p][a*ADAPT_STRIDE]),
-          .format_i  (stage_desc[DECIDE_AT].cfg.format),
-          .level_i   (stage_desc[DECIDE_AT].cfg.sym_level),
-          .decision_o(decision)
-      );
-
-      always_ff @(posedge clk_i) begin
-        feed_q.sym[p][a]   <= s[p][a*ADAPT_STRIDE];
-        feed_q.dec[p][a]   <= decision;
-        feed_q.theta[p][a] <= theta_line_q[THETA_DELAY-1][p][a];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    s_q <= s;
-  end
-
-  assign s_o = s_q;
-  assign feed_o = feed_q;
-
-  // FUNCTIONS
-  function automatic logic pf_half_turn(input pf_format_e format);
-    return (format == FMT_BPSK) || (format == FMT_8QAM);
-  endfunction
-
-  // A difference of test phases modulo PHASES, read as signed
-  function automatic unwrap_t pf_step(input logic [TEST_W-1:0] diff);
-    return unwrap_t'($signed(diff));
-  endfunction
+  pf_bps_feed u_feed (
+      .clk_i   (clk_i),
+      .s_i     (s),
+      .format_i(stage_desc[DECIDE_AT].cfg.format),
+      .level_i (stage_desc[DECIDE_AT].cfg.sym_level),
+      .theta_i (theta),
+      .s_o     (s_o),
+      .feed_o  (feed_o)
+  );
 
   // CHECKS
   `PF_ASSERT_KNOWN(ValidKnown, desc_i.valid)
   `PF_ASSERT_KNOWN_IF(InputKnown, {desc_i, z_i, phi_i}, desc_i.valid)
   `PF_ASSERT_NEVER(ContextRange, desc_i.valid && (32'(desc_i.ctx) >= CONTEXTS))
   `PF_ASSERT_KNOWN_IF(OutputKnown, {s_o, feed_o}, desc_o.valid)
-
-  // The first sub-block lands on its best test phase
-  for (genvar p = 0; p < POLS; p++) begin : g_check_pol
-    `PF_ASSERT(UnwrapOnBest, unwrap_valid |-> (unwrap[p][0][TEST_W-1:0] == first_q[p]))
-  end
 
 endmodule

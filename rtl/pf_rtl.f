@@ -23,6 +23,11 @@ rtl/pf_foe.sv
 rtl/pf_bps_decide.sv
 rtl/pf_bps_dist.sv
 rtl/pf_bps_argmin.sv
+rtl/pf_bps_window.sv
+rtl/pf_bps_unwrap.sv
+rtl/pf_bps_theta.sv
+rtl/pf_bps_delay.sv
+rtl/pf_bps_feed.sv
 rtl/pf_bps.sv
 rtl/pf_pilot.sv
 rtl/pf_demap.sv
