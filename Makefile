@@ -229,6 +229,9 @@ elab: $(PF_ELAB_TARGETS)
 PF_PNR_PIECES ?= pf_sched pf_regs pf_ingress pf_ctx_store pf_demap pf_egress pf_pilot \
   pf_ffe_lane pf_bps_dist pf_bps_argmin pf_rotate pf_cordic pf_adapt_cma \
   pf_rotate_forward pf_foe_delay pf_bps_delay \
+  pf_bps_desc_line pf_bps_window pf_bps_unwrap pf_bps_theta pf_bps_feed \
+  pf_bps_rotate_1 pf_bps_rotate_2 pf_bps_rotate_3 pf_bps_rotate_4 \
+  pf_bps_rotate_5 pf_bps_rotate_6 pf_bps_rotate_7 \
   pf_adapt_delay pf_adapt_dd pf_adapt_grad pf_adapt_bank pf_adapt_step
 
 # Pieces whose module is built with other parameters than its defaults, as
@@ -237,8 +240,15 @@ PF_PIECE_MODULE_pf_rotate_forward := pf_rotate
 PF_PIECE_PARAMS_pf_rotate_forward := IN_W=15 OUT_W=12 FORWARD=1
 PF_PIECE_MODULE_pf_foe_delay      := pf_delay_ram
 PF_PIECE_PARAMS_pf_foe_delay      := WIDTH=384 LAG=25
-PF_PIECE_MODULE_pf_bps_delay      := pf_delay_ram
-PF_PIECE_PARAMS_pf_bps_delay      := WIDTH=192 LAG=9
+PF_PIECE_PARAMS_pf_bps_delay      := LAG=9
+PF_PIECE_MODULE_pf_bps_desc_line  := pf_desc_line
+PF_PIECE_PARAMS_pf_bps_desc_line  := DEPTH=16
+PF_PIECE_PARAMS_pf_bps_window     := SUM_W=14
+PF_PIECE_PARAMS_pf_bps_theta      := PHI_LAG=11 THETA_LAG=3
+# The phase search's derotators with OFFSET 1 to 7; OFFSET 0 is pf_rotate
+$(foreach offset,1 2 3 4 5 6 7,$(eval PF_PIECE_MODULE_pf_bps_rotate_$(offset) := pf_rotate))
+$(foreach offset,1 2 3 4 5 6 7,$(eval PF_PIECE_PARAMS_pf_bps_rotate_$(offset) := \
+  IN_W=12 OUT_W=12 FORWARD=0 OFFSET=$(offset)))
 .PHONY: pnr pnr-report equiv
 
 pnr:
