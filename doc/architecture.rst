@@ -296,6 +296,50 @@ uses it (``desc.cfg.format``):
 Phase search
 ------------
 
+``pf_bps`` holds the descriptor line and connects the modules below, and has
+no logic of its own. Each module is laid out as a piece of its own. The
+stages count cycles from the unit's input, and ``LAT_BPS`` is 16.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Stages
+     - Work
+   * - ``pf_bps_dist``, one per polarization
+     - 0 to 5
+     - test-phase rotations, decision distances, sub-block sums
+   * - ``pf_bps_window``
+     - 5 to 6
+     - per-context window tail, window sums
+   * - ``pf_bps_argmin``, one per polarization and sub-block
+     - 6 to 9
+     - best test phase
+   * - ``pf_bps_unwrap``
+     - 9 to 11
+     - steps between best test phases, per-context unwrap, phase index
+   * - ``pf_bps_theta``
+     - 0 to 15
+     - lane phase line, phase of the adapted symbols and its delay
+   * - ``pf_bps_delay``
+     - 0 to 11
+     - input register, symbol delay lines
+   * - ``pf_rotate``, one per symbol
+     - 11 to 15
+     - derotation
+   * - ``pf_bps_feed``
+     - 15 to 16
+     - decisions (``pf_bps_decide``), output registers of the symbols and
+       of the adaptation feed
+
+Every module starts at the unit's input or at registers of another module,
+and ends at its own registers. The one exception is the phase index, which
+leaves ``pf_bps_unwrap`` through a select between the quarter-turn and
+half-turn shifts of the unwrap register. The select is driven by a flag that
+is registered with the unwrap, so the rotator's table lookup and the phase
+sum of ``pf_bps_theta`` start from registers and one select.
+``pf_bps_decide`` has no clock and sits in ``pf_bps_feed``.
+
 ``pf_bps_dist`` rotates every symbol by the ``PHASES`` quarter-turn test
 phases with constant phasors. The half-turn test phases are twice as far
 apart. We do not build them separately, because each one is either a
