@@ -26,6 +26,14 @@ export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY    ?= 0.60
 export CORE_MARGIN      ?= 2
 
+# The phase search's output registers and descriptor line have more ports
+# than the edge of the die holds at 45% with a pin on every second track,
+# so they take a pin on every track.
+PF_PIN_DENSE_PIECES := pf_bps_feed pf_bps_desc_line
+ifneq ($(filter $(PF_PIECE),$(PF_PIN_DENSE_PIECES)),)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
 # HOOKS
 export PRE_CTS_TCL           = $(PF_SYN_DIR)pf_time_reset.tcl
 export POST_FINAL_REPORT_TCL = $(PF_SYN_DIR)pf_signoff.tcl
