@@ -131,7 +131,8 @@ Each figure names the target that measured it. Nothing else is claimed.
 Synthesis of each unit alone, default build, ASAP7 slow corner, with buffer
 trees on nets of four or more register pins. The constraints put 40% of the
 period on every port of the unit, so a path from a unit input is later than
-inside the engine. The slack is the timing report's.
+inside the engine. The slack is the timing report's. `pf_bps` was
+synthesized again after its split into modules and gave the same figures.
 
 | unit | worst setup slack | kind of worst path | cells | area (um2) |
 |---|---|---|---|---|
@@ -160,10 +161,16 @@ min build:
 
 - `pf_ffe_lane`, one of the eight FFE lanes.
 - `pf_bps_dist`, the test-phase distances of one polarization (two in the
-  phase search), and `pf_bps_argmin`, its best-phase search.
+  phase search), `pf_bps_argmin`, its best-phase search, `pf_bps_window`,
+  the window tails and sums, `pf_bps_unwrap`, the steps, unwrap and phase
+  index, `pf_bps_theta`, the phase of the adapted symbols, and `pf_bps_feed`,
+  the decisions (`pf_bps_decide`) and output registers.
+- `pf_bps_desc_line`, `pf_desc_line` with `DEPTH=16`, the phase search's
+  descriptor line, with every field of every stage kept.
 - `pf_rotate` with its default parameters, the frequency estimator's
-  derotator (16 instances). The phase search's 16 derotators are the same
-  module with a constant phasor offset of 0 to 7 (`OFFSET`).
+  derotator (16 instances), which is also the phase search's derotator with
+  phasor offset 0. `pf_bps_rotate_1` to `pf_bps_rotate_7` are `pf_rotate`
+  with `OFFSET=1` to `7`, the phase search's other derotators (two of each).
 - `pf_cordic`, the frequency estimator's angle.
 - `pf_adapt_cma`, the CMA ring error of one adapted symbol (eight in the
   adaptation).
@@ -175,9 +182,16 @@ min build:
   in the adaptation), `pf_adapt_bank`, the gradient bank, and
   `pf_adapt_step`, the step-size rounding, saturation and orthogonality
   constraint.
-- `pf_foe_delay` and `pf_bps_delay`, `pf_delay_ram` as the frequency
-  estimator's symbol delay (384 bits, lag 25, in register file macros) and
-  as the phase search's (192 bits, lag 9, in flops, one per polarization).
+- `pf_foe_delay`, `pf_delay_ram` as the frequency estimator's symbol delay
+  (384 bits, lag 25, in register file macros), and `pf_bps_delay`, the phase
+  search's input register and its two delay lines (192 bits, lag 9, in
+  flops).
+
+`pf_bps` only connects its modules and holds no logic of its own, and
+`pf_bps_decide` has no clock and is laid out inside `pf_bps_feed`, so the
+whole phase search is laid out in these pieces. `pf_bps_feed` and
+`pf_bps_desc_line` have more ports than the edge of the die holds with a
+pin on every second track, so their pins take every track.
 
 Each piece is synthesized alone with the engine's SDC, so its ports carry
 40% of the period on input and output as in synthesis. The reset release is
@@ -202,7 +216,19 @@ proved equal to its RTL by `make equiv-PIECE`.
 | `pf_adapt_cma` | 2,339 | 340 | 49% | 421 / 935 | 32 / 26 | 0 | 0 |
 | `pf_rotate_forward` | 3,057 | 400 | 48% | 515 / 987 | 39 / 30 | 0 | 0 |
 | `pf_foe_delay` | 1,711 | 1,049 | 51% | 1,019 / 1,098 | 8 / 36 | 0 | 0 |
-| `pf_bps_delay` | 12,188 | 1,798 | 49% | 1,127 / 1,265 | 37 / 38 | 0 | 0 |
+| `pf_bps_delay` | 26,117 | 3,794 | 50% | 1,103 / 1,248 | 48 / 35 | 0 | 0 |
+| `pf_bps_desc_line` | 6,174 | 838 | 58% | 417 / 446 | 16 / 20 | 0 | 0 |
+| `pf_bps_window` | 3,206 | 469 | 52% | 586 / 1,004 | 49 / 43 | 0 | 0 |
+| `pf_bps_unwrap` | 150 | 25 | 53% | 973 / 1,204 | 77 / 38 | 0 | 0 |
+| `pf_bps_theta` | 2,622 | 427 | 49% | 941 / 1,188 | 26 / 21 | 0 | 0 |
+| `pf_bps_feed` | 3,900 | 474 | 60% | 757 / 1,096 | 31 / 65 | 0 | 0 |
+| `pf_bps_rotate_1` | 2,906 | 374 | 49% | 526 / 984 | 48 / 30 | 0 | 0 |
+| `pf_bps_rotate_2` | 2,886 | 374 | 49% | 512 / 980 | 31 / 30 | 0 | 0 |
+| `pf_bps_rotate_3` | 2,926 | 381 | 49% | 530 / 990 | 56 / 30 | 0 | 0 |
+| `pf_bps_rotate_4` | 2,872 | 373 | 49% | 502 / 977 | 56 / 32 | 0 | 0 |
+| `pf_bps_rotate_5` | 2,910 | 380 | 49% | 530 / 990 | 41 / 31 | 0 | 0 |
+| `pf_bps_rotate_6` | 2,898 | 379 | 48% | 486 / 965 | 38 / 30 | 0 | 0 |
+| `pf_bps_rotate_7` | 2,918 | 378 | 48% | 534 / 988 | 54 / 32 | 0 | 0 |
 | `pf_adapt_delay` | 5,929 | 4,540 | 51% | 934 / 1,042 | 35 / 33 | 0 | 0 |
 | `pf_adapt_dd` | 25,277 | 3,345 | 48% | 585 / 1,071 | 47 / 21 | 0 | 0 |
 | `pf_adapt_grad` | 29,921 | 4,088 | 50% | 108 / 769 | 45 / 49 | 0 | 0 |
@@ -211,8 +237,10 @@ proved equal to its RTL by `make equiv-PIECE`.
 
 Every row is from `make pnr-PIECE` (run by `make pnr`), read by
 `make pnr-report`. `pf_pilot`, `pf_adapt_cma` and `pf_egress` were laid
-out again after the latest changes to their RTL, and the five adaptation
-pieces after the adaptation engine was split into them. The cells are those of the routed
+out again after the latest changes to their RTL, the five adaptation
+pieces after the adaptation engine was split into them, and the thirteen
+phase search pieces from `pf_bps_delay` to `pf_bps_rotate_7` after the
+phase search was split into its modules. The cells are those of the routed
 design without fill and tap cells, so they include the buffers of the clock
 tree and of timing repair. `pf_ctx_store` also holds 27 register file macros
 and `pf_foe_delay` nine. `make pnr` also prints each piece's synthesized
@@ -226,7 +254,7 @@ loaded 8-core machine.
 | synthesis of the min build, ASAP7 slow corner | 698,486 cells, 110,102 um2, worst setup slack -188 ps (the adaptation's ring radii) | `make gate-synth` |
 | `share_4` on the synthesized min build, against the model | pass, 600 beats checked | `make gate-test` |
 | control outputs from an unknown start, synthesized min build | known in all 65 checks, in reset and over 64 cycles after it | `make reset-check` |
-| routed netlists proved equal to the RTL | 21 of 21 pieces | `make equiv` (within `make pnr`), and `make equiv-PIECE` for each piece laid out again |
+| routed netlists proved equal to the RTL | 33 of 33 pieces | `make equiv` (within `make pnr`), and `make equiv-PIECE` for each piece laid out again |
 
 ## Release status
 
@@ -246,8 +274,8 @@ targets, and part of the logic of three units has not been laid out.
 | planted faults, 30 rows | 29 killed, 1 waived as equivalent (m40), none survived | `make mutants` |
 | whole-engine synthesis at 425 MHz, default build | not met: -205 ps, 2,985,900 cells, 458,359 um2 | `make synth` |
 | each unit alone at 425 MHz, default build | 10 of 11 units meet, `pf_ffe` misses by 85 ps | `make synth-unit UNIT=...` |
-| layout of the min build's pieces, WC and BC | 21 of 21 pieces met, no DRC, nothing unrouted | `make pnr` |
-| routed netlists equal to their RTL | 21 of 21 pieces proved | `make equiv` (within `make pnr`) |
+| layout of the min build's pieces, WC and BC | 33 of 33 pieces met, no DRC, nothing unrouted | `make pnr` |
+| routed netlists equal to their RTL | 33 of 33 pieces proved | `make equiv` (within `make pnr`) |
 | gate-level top-level test, synthesized min build | `share_4` passes | `make gate-test` |
 | control outputs from an unknown start, synthesized min build | all known | `make reset-check` |
 | review findings | every row names its test or run and its state | `doc/design_review.rst` |
@@ -299,15 +327,12 @@ targets, and part of the logic of three units has not been laid out.
   registers), because one delay line across the block put unbuffered address
   nets on all 34 RAM macros.
 - Layout covers the min build only, and not all of it. Outside the pieces,
-  the frequency estimator's squaring, averages and angle steps, the phase
-  search's windows, unwrap and decisions, the FFE's descriptor line and
-  `pf_adapt`'s own logic (descriptor line, period count, mode, ring radii,
-  error choice and update registers) have not been laid out, because they
-  sit in the units' own modules. `pf_bps_decide` has no clock, so it stays
-  with its unit. No piece is timed in the engine's context, so paths
-  between units are timed only against the 40% port budgets.
-- Only the phase search derotator with a phasor offset of 0 is laid out;
-  the others differ in a constant.
+  the frequency estimator's squaring, averages and angle steps, the FFE's
+  descriptor line and `pf_adapt`'s own logic (descriptor line, period
+  count, mode, ring radii, error choice and update registers) have not been
+  laid out, because they sit in the units' own modules. No piece is timed
+  in the engine's context, so paths between units are timed only against
+  the 40% port budgets.
 - At the fast corner, the platform's fast library has timing groups from A
   to Y of the XOR2 and XNOR2 cells (x1 and x2) that the slow library, to
   which the layout is linked, lacks. The timer drops them, so the fast
