@@ -53,6 +53,10 @@ namespace {
 // A DP-8-QAM pair counts only when both points are inner ones, |v|^2 below twice their own
 const int64_t INNER_PAIR = int64_t(1) << 19;
 
+// DP-16-QAM shifts of w and q by the number of outer points in the pair
+const int RING_W_SHIFT[3] = {5, 7, 11};
+const int RING_Q_SHIFT[3] = {9, 11, 10};
+
 // q of one polarization's v
 Cplx power(int format, const Cplx& v) {
   const Cplx w = sat_rnd(mul(v, v), W_SHIFT[format & 3], 12);
@@ -60,9 +64,27 @@ Cplx power(int format, const Cplx& v) {
   return sat_rnd(mul(w, w), W_SHIFT[format & 3], 12);
 }
 
+// q of a DP-16-QAM pair, zero unless both points sit on the inner or the outer ring
+Cplx ring_power(int level, const Cplx& y, const Cplx& prev, const Cplx& v) {
+  const int now = Foe::ring(level, y), before = Foe::ring(level, prev);
+  if (now == 1 || before == 1) return {};
+  const int outer = now / 2 + before / 2;
+  const Cplx w = sat_rnd(mul(v, v), RING_W_SHIFT[outer], 12);
+  return sat_rnd(mul(w, w), RING_Q_SHIFT[outer], 12);
+}
+
 }  // namespace
 
-Cplx Foe::term(int format, const Cplx y[2], const Cplx prev[2]) {
+int Foe::ring(int level, const Cplx& y) {
+  const int64_t magnitude = y.re * y.re + y.im * y.im;
+  const int64_t square = int64_t(level) * level;
+  if (magnitude < 6 * square) return 0;
+  return magnitude < 14 * square ? 1 : 2;
+}
+
+int64_t Foe::mean_of(int64_t a, int alpha) { return rnd(a, alpha); }
+
+Cplx Foe::term(int format, int level, const Cplx y[2], const Cplx prev[2]) {
   const int sv = V_SHIFT[format & 3], sw = W_SHIFT[format & 3];
   const Cplx x_v = sat_rnd(mul_conj(y[0], prev[0]), sv, 12);
   const Cplx y_v = sat_rnd(mul_conj(y[1], prev[1]), sv, 12);
@@ -70,15 +92,20 @@ Cplx Foe::term(int format, const Cplx y[2], const Cplx prev[2]) {
     const Cplx v = {sat(x_v.re + y_v.re, 12), sat(x_v.im + y_v.im, 12)};
     return sat_rnd(mul(v, v), sw, 12);
   }
+  if (format == FMT_16QAM) {
+    const Cplx x_term = ring_power(level, y[0], prev[0], x_v);
+    const Cplx y_term = ring_power(level, y[1], prev[1], y_v);
+    return {x_term.re + y_term.re, x_term.im + y_term.im};
+  }
   const Cplx x_term = power(format, x_v);
   const Cplx y_term = power(format, y_v);
   return {x_term.re + y_term.re, x_term.im + y_term.im};
 }
 
-Cplx Foe::term(int format, const Cplx& y, const Cplx& prev) {
+Cplx Foe::term(int format, int level, const Cplx& y, const Cplx& prev) {
   const Cplx pair[2] = {y, {}};
   const Cplx silent[2] = {prev, {}};
-  return term(format, pair, silent);
+  return term(format, level, pair, silent);
 }
 
 int64_t Foe::frequency_of(int format, int64_t angle) {
@@ -93,7 +120,7 @@ SymBlock Foe::process(const Config& cfg, const SymBlock& y, std::vector<int64_t>
   Cplx prev[2] = {last_[0], last_[1]};
   for (int k = 0; k < syms; ++k) {
     const Cplx now[2] = {y[0][k], y[1][k]};
-    const Cplx part = term(cfg.format, now, prev);
+    const Cplx part = term(cfg.format, cfg.sym_level, now, prev);
     stat.re += part.re;
     stat.im += part.im;
     prev[0] = now[0];
@@ -103,10 +130,10 @@ SymBlock Foe::process(const Config& cfg, const SymBlock& y, std::vector<int64_t>
   last_[1] = y[1][syms - 1];
 
   // AVERAGE AND ANGLE
-  average_.re = average_.re - shr(average_.re, cfg.foe_alpha) + stat.re;
-  average_.im = average_.im - shr(average_.im, cfg.foe_alpha) + stat.im;
-  const int64_t mean_re = shr(average_.re, cfg.foe_alpha);
-  const int64_t mean_im = shr(average_.im, cfg.foe_alpha);
+  average_.re = average_.re - mean_of(average_.re, cfg.foe_alpha) + stat.re;
+  average_.im = average_.im - mean_of(average_.im, cfg.foe_alpha) + stat.im;
+  const int64_t mean_re = mean_of(average_.re, cfg.foe_alpha);
+  const int64_t mean_im = mean_of(average_.im, cfg.foe_alpha);
   const int64_t angle = (mean_re == 0 && mean_im == 0) ? 0 : cordic(mean_re, mean_im);
   frequency_ = cfg.foe_en ? frequency_of(cfg.format, angle) : 0;
 

@@ -16,10 +16,15 @@ class Foe {
 
   static int64_t cordic(int64_t x, int64_t y);  // signed 16-bit angle
   // Statistic term of one lane with the format's shifts: w of the sum of both polarizations'
-  // v for DP-BPSK, else the sum of each polarization's q, DP-8-QAM counting inner pairs only.
-  static Cplx term(int format, const Cplx y[2], const Cplx prev[2]);
+  // v for DP-BPSK, else the sum of each polarization's q, DP-8-QAM counting inner pairs only
+  // and DP-16-QAM pairs of inner and outer ring points only.
+  static Cplx term(int format, int level, const Cplx y[2], const Cplx prev[2]);
   // The same with the second polarization silent
-  static Cplx term(int format, const Cplx& y, const Cplx& prev);
+  static Cplx term(int format, int level, const Cplx& y, const Cplx& prev);
+  // DP-16-QAM ring class of one symbol: 0 inner, 1 middle, 2 outer
+  static int ring(int level, const Cplx& y);
+  // rnd(a, alpha), the shift of the average
+  static int64_t mean_of(int64_t a, int alpha);
   static int64_t frequency_of(int format, int64_t angle);
 
   const Cplx& average() const { return average_; }

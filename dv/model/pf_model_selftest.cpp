@@ -136,30 +136,42 @@ void test_sectors() {
 // FREQUENCY STATISTIC PER FORMAT
 void test_foe() {
   const Cplx y{100, 50}, prev{60, -80};  // y * conj(prev) = 2000 + j11000
-  check_point(Foe::term(FMT_BPSK, y, prev), {-56, 21}, "BPSK term is w");
-  check_point(Foe::term(FMT_QPSK, y, prev), {5, -5}, "QPSK term is q");
-  check_point(Foe::term(FMT_8QAM, y, prev), {5, -5}, "8-QAM term is q of an inner pair");
-  check_point(Foe::term(FMT_16QAM, y, prev), {0, 0}, "16-QAM term is q with sv 8, sw 11");
+  check_point(Foe::term(FMT_BPSK, 128, y, prev), {-56, 21}, "BPSK term is w");
+  check_point(Foe::term(FMT_QPSK, 128, y, prev), {5, -5}, "QPSK term is q");
+  check_point(Foe::term(FMT_8QAM, 128, y, prev), {5, -5}, "8-QAM term is q of an inner pair");
+  check_point(Foe::term(FMT_16QAM, 128, y, prev), {5, -5}, "16-QAM inner pair, sw 5, sq 9");
 
   // 98304 + j196608 clips v at sv 6 but not at sv 8
   const Cplx outer{384, 384}, outer_prev{384, -128};
-  check_point(Foe::term(FMT_BPSK, outer, outer_prev), {-2048, 2047}, "BPSK clipped w");
-  check_point(Foe::term(FMT_QPSK, outer, outer_prev), {8, -2048}, "QPSK clipped q");
-  check_point(Foe::term(FMT_8QAM, outer, outer_prev), {0, 0}, "8-QAM outer pair left out");
+  check_point(Foe::term(FMT_BPSK, 128, outer, outer_prev), {-2048, 2047}, "BPSK clipped w");
+  check_point(Foe::term(FMT_QPSK, 128, outer, outer_prev), {8, -2048}, "QPSK clipped q");
+  check_point(Foe::term(FMT_8QAM, 128, outer, outer_prev), {0, 0}, "8-QAM outer pair left out");
 
   // Two inner points at level 128 give |v|^2 = 2**18, half the bound
   const Cplx inner{128, 128}, inner_prev{128, -128};
-  check_point(Foe::term(FMT_8QAM, inner, inner_prev), {512, 0}, "8-QAM inner pair q");
-  check_point(Foe::term(FMT_16QAM, outer, outer_prev), {-18, -61}, "16-QAM outer q");
+  check_point(Foe::term(FMT_8QAM, 128, inner, inner_prev), {512, 0}, "8-QAM inner pair q");
+  check_point(Foe::term(FMT_16QAM, 128, outer, outer_prev), {0, 0}, "16-QAM middle ring left out");
+
+  // DP-16-QAM rings at level 128: |y|^2 below 6*128^2 inner, from 14*128^2 outer
+  check(Foe::ring(128, {200, 220}) == 0, "16-QAM ring below 6L^2", 0, Foe::ring(128, {200, 220}));
+  check(Foe::ring(128, {256, 192}) == 1, "16-QAM ring at 6L^2", 1, Foe::ring(128, {256, 192}));
+  check(Foe::ring(128, {384, 286}) == 1, "16-QAM ring below 14L^2", 1, Foe::ring(128, {384, 286}));
+  check(Foe::ring(128, {-384, -288}) == 2, "16-QAM ring from 14L^2", 2, Foe::ring(128, {-384, -288}));
+  check(Foe::ring(64, {120, 120}) == 1, "16-QAM ring follows the level", 1, Foe::ring(64, {120, 120}));
+  // Inner, mixed and outer pairs give q of 512, 648 and 410, each on the real axis
+  const Cplx corner{128, 128}, corner_prev{128, -128}, far{384, -384};
+  check_point(Foe::term(FMT_16QAM, 128, corner, corner_prev), {512, 0}, "16-QAM inner pair q");
+  check_point(Foe::term(FMT_16QAM, 128, corner, far), {648, 0}, "16-QAM mixed pair q");
+  check_point(Foe::term(FMT_16QAM, 128, outer, far), {410, 0}, "16-QAM outer pair q");
 
   // DP-BPSK squares the sum of both polarizations' v. Sent as x = a + jb, y = ja + b, the
   // pair a = b = 1 after a = b = 1 gives v = 313 + 313 and w = 765, and a = 1, b = -1 after
   // it gives v = -312j + 313j and w = 0.
   const Cplx same[2] = {{100, 100}, {100, 100}};
   const Cplx turned[2] = {{100, -100}, {-100, 100}};
-  check_point(Foe::term(FMT_BPSK, same, same), {765, 0}, "BPSK w of the summed v");
-  check_point(Foe::term(FMT_BPSK, turned, same), {0, 0}, "BPSK v that cancel");
-  check_point(Foe::term(FMT_QPSK, same, same), {142, 0}, "QPSK sums q per polarization");
+  check_point(Foe::term(FMT_BPSK, 128, same, same), {765, 0}, "BPSK w of the summed v");
+  check_point(Foe::term(FMT_BPSK, 128, turned, same), {0, 0}, "BPSK v that cancel");
+  check_point(Foe::term(FMT_QPSK, 128, same, same), {142, 0}, "QPSK sums q per polarization");
 
   check(Foe::frequency_of(FMT_BPSK, -1001) == -501, "BPSK f = a >>> 1", -501,
         Foe::frequency_of(FMT_BPSK, -1001));
@@ -176,8 +188,8 @@ void test_foe() {
   const Cplx pattern[4][2] = {{{60, -80}, {100, 50}},
                               {{60, -80}, {100, 50}},
                               {{60, -80}, {100, 50}},
-                              {{384, -128}, {384, 384}}};
-  const Cplx expected[4] = {{-392, 21}, {35, -5}, {35, -5}, {-126, -61}};
+                              {{384, -384}, {128, 128}}};
+  const Cplx expected[4] = {{-392, 21}, {35, -5}, {35, -5}, {4536, 0}};
   for (int format = 0; format < 4; ++format) {
     Config cfg;
     cfg.format = format;
@@ -190,7 +202,8 @@ void test_foe() {
     check_point(foe.average(), expected[format], "block statistic per format");
   }
 
-  // The average keeps foe_alpha fraction bits: 35 - (35 >>> 3) = 31, -5 - (-5 >>> 3) = -4
+  // The average keeps foe_alpha fraction bits and subtracts its rounded shift:
+  // 35 - rnd(35, 3) = 31, -5 - rnd(-5, 3) = -4, then 31 - 4 = 27 and -4 - 0 = -4
   {
     Config cfg;
     cfg.format = FMT_QPSK;
@@ -205,6 +218,10 @@ void test_foe() {
     SymBlock silent(2, std::vector<Cplx>(8));
     foe.process(cfg, silent, phi);
     check_point(foe.average(), {31, -4}, "average decays by its own shift");
+    foe.process(cfg, silent, phi);
+    check_point(foe.average(), {27, -4}, "average decays by its rounded shift");
+    check(Foe::mean_of(-12, 3) == -1 && Foe::mean_of(-13, 3) == -2 && Foe::mean_of(7, 0) == 7,
+          "mean rounds half up", -1, Foe::mean_of(-12, 3));
   }
 
   // A zero mean gives angle 0, not the CORDIC's answer for (0, 0)

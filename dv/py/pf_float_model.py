@@ -12,6 +12,7 @@ RINGS = {"bpsk": [1], "qpsk": [2], "8qam": [2, 10], "16qam": [2, 10, 18]}  # uni
 MOMENT = {"bpsk": 1.0, "qpsk": 2.0, "8qam": 52 / 6, "16qam": 13.2}        # E|a|^4 / E|a|^2 over level^2
 
 INNER_PAIR = 8  # |v|^2 bound of two DP-8-QAM inner points over level^4, twice their own
+RING_BOUNDS = (6, 14)  # DP-16-QAM |y|^2 bounds over level^2 of the inner and the outer ring
 
 HUNT, VERIFY, LOCKED = range(3)
 
@@ -259,6 +260,16 @@ class Receiver:
             # Only pairs of inner points have a common fourth power, so the outer ring is left out
             inner = np.abs(v) ** 2 < INNER_PAIR * cfg.sym_level ** 4
             statistic = np.sum(np.where(inner, v ** 4, 0))
+        elif cfg.format == "16qam":
+            # Inner and outer ring points sit at odd multiples of 45 degrees, so their pairs share
+            # one fourth power. The outer ring is scaled to the inner one and the middle left out.
+            def ring(symbols):
+                magnitude = np.abs(symbols) ** 2 / cfg.sym_level ** 2
+                kept = (magnitude < RING_BOUNDS[0]) | (magnitude >= RING_BOUNDS[1])
+                return np.where(magnitude >= RING_BOUNDS[1], symbols / 3, symbols), kept
+            now, kept_now = ring(y)
+            before, kept_before = ring(previous)
+            statistic = np.sum(np.where(kept_now & kept_before, (now * np.conj(before)) ** 4, 0))
         else:
             statistic = np.sum(v ** cfg.power)
         self.foe_average += (statistic - self.foe_average) / 2 ** cfg.foe_alpha
