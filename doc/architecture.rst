@@ -199,19 +199,23 @@ saturates it.
        read and write of the context's last symbols
    * - 1
      - three products per lane for ``y * conj(e)``, each cut into three
-       pieces of its 13-bit factor
+       pieces of its 13-bit factor; the squares of every symbol's
+       components and of the context's last symbol; ``L^2``
    * - 2
-     - ``v``: sum of the pieces, rounding and saturation
+     - ``v``: sum of the pieces, rounding and saturation; ``|y|^2`` of every
+       symbol; the ring bounds ``6 L^2`` and ``14 L^2``
    * - 3
-     - square products of ``v``; ``v`` delayed
+     - square products of ``v``; ``v`` delayed; the ring of every symbol
    * - 4
-     - ``w``: rounding and saturation, or for DP-BPSK ``sat(v_x + v_y)`` in
+     - ``w``: rounding and saturation with the shift of the format or, for
+       DP-16-QAM, of the pair's rings, or for DP-BPSK ``sat(v_x + v_y)`` in
        the first polarization and zero in the second; the outer-pair flag
        from ``|v|^2``
    * - 5
-     - square products of ``w``, or zero for a DP-8-QAM outer pair
+     - square products of ``w``, or zero for a DP-8-QAM outer pair and a
+       DP-16-QAM pair with a middle-ring point
    * - 6
-     - ``q``: rounding and saturation
+     - ``q``: rounding and saturation, DP-16-QAM with the pair's shift
    * - 7
      - partial sums over eight lanes of both polarizations
    * - 8
@@ -220,8 +224,8 @@ saturates it.
    * - 9
      - average loop, written back to the context's state
    * - 10
-     - mean (the average shifted down by ``foe_alpha``), its zero flag, and
-       the CORDIC's pre-rotation signs and folded operands
+     - mean (the average shifted down by ``foe_alpha`` and rounded), its
+       zero flag, and the CORDIC's pre-rotation signs and folded operands
    * - 11 to 24
      - CORDIC, one iteration per stage
    * - 25
@@ -248,6 +252,9 @@ read register takes that block's sum instead. The average keeps
 ``foe_alpha`` fraction bits on 34 bits, and its loop holds the shift, one
 carry-save row and a carry-select add. The shift takes two levels of one-hot
 selects (``foe_alpha`` modulo 4 and divided by 4) from their own registers.
+Its rounding bit (bit ``foe_alpha - 1``, from a third one-hot register)
+enters as the carry-in of the carry-save row, in place of the constant 1 of
+the negation, so rounding adds no adder to the loop.
 A zero mean forces the angle to 0 through a flag that travels beside the
 CORDIC stages.
 
@@ -275,22 +282,22 @@ uses it (``desc.cfg.format``):
    * - ``v`` rounding shift
      - 6
      - 6
-     - 8
+     - 6
      - 8
    * - ``w`` and ``q`` rounding shift
      - 9
      - 9
      - 9
-     - 11
+     - by the pair's rings
    * - summed value
      - ``W`` of ``v_x + v_y``
      - ``q``
-     - ``w``
-     - ``q``
+     - ``q`` of inner pairs
+     - ``q`` of inner and outer ring pairs
    * - frequency from the angle
      - ``a >>> 1``
      - ``a >>> 2``
-     - ``a >>> 1``
+     - ``a >>> 2``
      - ``a >>> 2``
 
 Phase search

@@ -364,6 +364,43 @@ for every other lane. Two inner points at the recommended ``sym_level`` of
 128 give ``|v_o|^2 = 2^18``, and a pair with an outer point gives at least
 five times that.
 
+DP-16-QAM counts ``q_o`` only for a pair whose two points both sit on the
+inner or the outer ring, and adds 0 for every other lane. The ring of a
+symbol is taken from ``m = y.re^2 + y.im^2`` (exact) and ``L = sym_level``:
+inner for ``m < 6*L*L``, outer for ``m >= 14*L*L`` and middle otherwise.
+The pair of lane ``k`` is ``y_o[k]`` and ``y_o[k-1]``, and ``y_o[-1]`` is
+the context's last FFE output of the previous block (zero, so inner, for
+the restart block). For a pair with ``n`` outer points (0, 1 or 2), ``w_o``
+and ``q_o`` take the shifts ``sw`` and ``sq`` of the table below in place
+of the format's ``sw``. ``v_o`` keeps ``sv`` = 8.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``n``
+     - ``sw``
+     - ``sq``
+     - ``|q_o|`` at ``L`` = 128
+   * - 0
+     - 5
+     - 9
+     - 512
+   * - 1
+     - 7
+     - 11
+     - 648
+   * - 2
+     - 11
+     - 10
+     - 410
+
+The inner and outer points lie at odd multiples of 45 degrees, so every kept
+pair has ``v^4`` on the positive real axis and the statistic has no
+self-noise from the modulation. The middle ring (``|a|^2 = 10 L^2``) is left
+out, and the shifts bring the three kinds of pair to about one amplitude, so
+a pair with outer points does not outweigh the others. Kept pairs are a
+quarter of the lanes.
+
 DP-BPSK squares the sum of both outputs' ``v`` at the same ``k``::
 
   V = sat(v_x + v_y, 12)                             component by component
@@ -372,7 +409,7 @@ DP-BPSK squares the sum of both outputs' ``v`` at the same ``k``::
 
 The shifts and the power depend on the format. DP-BPSK removes the
 modulation with the second power and the other formats with the fourth. The
-larger shifts keep the 16-QAM outer points from clipping at the recommended
+larger ``sv`` keeps the 16-QAM outer points from clipping at the recommended
 ``sym_level`` of 128.
 
 The inner points of the 4 by 2 grid form a QPSK ring, so an inner pair has
@@ -414,15 +451,16 @@ own, so the DP-BPSK statistic must not be formed per output.
      - ``a_b >>> 2``
    * - DP-16-QAM
      - 8
-     - 11
-     - sum of ``q``
+     - by pair, above
+     - sum of ``q`` of inner and outer ring pairs
      - ``a_b >>> 2``
 
 The average carries ``foe_alpha`` fraction bits, so a small statistic is
-neither lost nor biased by the shift::
+not lost. Its shift is rounded, in the loop and in the mean, so neither
+carries the half step that a floor would leave::
 
-  A_b = A_(b-1) - (A_(b-1) >>> foe_alpha) + S_b        component by component, 34 bits
-  M_b = A_b >>> foe_alpha
+  A_b = A_(b-1) - rnd(A_(b-1), foe_alpha) + S_b        component by component, 34 bits
+  M_b = rnd(A_b, foe_alpha)
 
 with ``A`` zero before the restart block. The angle ``a_b`` of ``M_b`` is
 found by the vectoring CORDIC below, and is 0 when both components of

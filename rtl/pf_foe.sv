@@ -29,8 +29,12 @@ module pf_foe
   localparam int unsigned LOOP_LOW_W = FOE_AVG_W / 2;  // low part of the average's add
   localparam int unsigned PRODUCT_W = 2 * SYM_W + 1;
   localparam int unsigned FOE_V_WIDE_SHIFT = 8;  // DP-16-QAM
-  localparam int unsigned FOE_SQ_WIDE_SHIFT = 11;  // DP-16-QAM
   localparam int unsigned FOE_INNER_PAIR_LOG2 = 19;  // twice |v|^2 of two inner points at level 128
+  localparam int unsigned MAGNITUDE_W = MUL_W;  // |y|^2, unsigned
+  localparam int unsigned BOUND_W = 2 * LEVEL_W + 4;  // 14 L^2, unsigned
+  localparam int unsigned SHIFT_W = 4;
+  localparam int unsigned RING_AT = V_AT + 2;  // ring class of every symbol
+  localparam int unsigned W_AT = V_AT + 3;
   localparam int unsigned PART_LANES = SUB_SYMS;
   localparam int unsigned PARTS = P / PART_LANES;
 
@@ -46,6 +50,7 @@ module pf_foe
   } cstat_t;
 
   typedef logic signed [FOE_AVG_W-1:0] avg_t;
+  typedef logic [2**ALPHA_W-2:0] round_select_t;
   typedef struct packed {
     avg_t im;
     avg_t re;
@@ -77,6 +82,7 @@ module pf_foe
   } factor_t;
   typedef struct packed {
     sym_t  re;
+    sym_t  im;
     pair_t sum;
     pair_t diff;
   } earlier_t;
@@ -121,6 +127,76 @@ module pf_foe
     end
   end
 
+  // RING CLASS
+  // DP-16-QAM keeps a pair only when both points sit on the inner or the outer ring, whose
+  // phases are odd multiples of 45 degrees. Each symbol's |y|^2 is compared with 6 L^2 and
+  // 14 L^2. Entry 0 is the context's last symbol of the previous block, entry k + 1 lane k.
+  typedef logic [MAGNITUDE_W-1:0] magnitude_t;
+  typedef logic [BOUND_W-1:0] bound_t;
+  typedef struct packed {
+    magnitude_t re_re;
+    magnitude_t im_im;
+  } magnitude_terms_t;
+  typedef struct packed {
+    logic kept;   // inner or outer ring
+    logic outer;
+  } ring_t;
+  typedef struct packed {
+    logic kept;
+    logic [1:0] outer_count;
+  } pair_ring_t;
+
+  cplx_t [POLS-1:0][P:0] ring_symbol;
+  magnitude_terms_t [POLS-1:0][P:0] magnitude_terms_q;
+  logic [2*LEVEL_W-1:0] level_square_q;
+  magnitude_t [POLS-1:0][P:0] magnitude_q;
+  bound_t inner_bound_q;
+  bound_t outer_bound_q;
+  ring_t [POLS-1:0][P:0] ring_q;
+  pair_ring_t [POLS-1:0][P-1:0] pair_ring;
+  pair_ring_t [POLS-1:0][P-1:0] pair_ring_q;
+  pair_ring_t [POLS-1:0][P-1:0] pair_ring_late_q;
+
+  always_comb begin
+    for (int unsigned o = 0; o < POLS; o++) begin
+      ring_symbol[o][0].re = before_q[o].re;
+      ring_symbol[o][0].im = before_q[o].im;
+      for (int unsigned k = 0; k < P; k++) begin
+        ring_symbol[o][k+1] = y_q[o][k].value;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    level_square_q <= stage_desc[V_AT].cfg.sym_level * stage_desc[V_AT].cfg.sym_level;
+    inner_bound_q  <= (bound_t'(level_square_q) << 2) + (bound_t'(level_square_q) << 1);
+    outer_bound_q  <= (bound_t'(level_square_q) << 4) - (bound_t'(level_square_q) << 1);
+    for (int unsigned o = 0; o < POLS; o++) begin
+      for (int unsigned k = 0; k <= P; k++) begin
+        magnitude_terms_q[o][k].re_re <= magnitude_t'(ring_symbol[o][k].re * ring_symbol[o][k].re);
+        magnitude_terms_q[o][k].im_im <= magnitude_t'(ring_symbol[o][k].im * ring_symbol[o][k].im);
+        magnitude_q[o][k] <= magnitude_terms_q[o][k].re_re + magnitude_terms_q[o][k].im_im;
+        ring_q[o][k].outer <= BOUND_W'(magnitude_q[o][k]) >= outer_bound_q;
+        ring_q[o][k].kept <= (BOUND_W'(magnitude_q[o][k]) < inner_bound_q)
+            || (BOUND_W'(magnitude_q[o][k]) >= outer_bound_q);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned o = 0; o < POLS; o++) begin
+      for (int unsigned k = 0; k < P; k++) begin
+        pair_ring[o][k].kept = ring_q[o][k].kept && ring_q[o][k+1].kept;
+        pair_ring[o][k].outer_count = 2'(ring_q[o][k].outer) + 2'(ring_q[o][k+1].outer);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pair_ring_q <= pair_ring;
+    pair_ring_late_q <= pair_ring_q;
+  end
+
   // POWERS
   // Every product is registered alone, and the next stage adds the products of a component
   // with the rounding constant, then shifts and saturates. The first product takes three
@@ -150,10 +226,11 @@ module pf_foe
   } square_terms_t;
 
   logic v_wide;
-  logic w_wide;
+  logic w_rings;
   logic w_pair;
   logic q_inner_only;
-  logic q_wide;
+  logic q_rings_only;
+  logic q_rings;
   conj_terms_t [POLS-1:0][P-1:0] v_terms_q;
   sym_block_t v_q;
   square_terms_t [POLS-1:0][P-1:0] w_terms_q;
@@ -165,10 +242,11 @@ module pf_foe
   sym_block_t q_q;
 
   assign v_wide = pf_wide_v(stage_desc[V_AT+1].cfg.format);
-  assign w_wide = stage_desc[V_AT+3].cfg.format == FMT_16QAM;
-  assign w_pair = stage_desc[V_AT+3].cfg.format == FMT_BPSK;
-  assign q_inner_only = stage_desc[V_AT+4].cfg.format == FMT_8QAM;
-  assign q_wide = stage_desc[V_AT+5].cfg.format == FMT_16QAM;
+  assign w_rings = stage_desc[W_AT].cfg.format == FMT_16QAM;
+  assign w_pair = stage_desc[W_AT].cfg.format == FMT_BPSK;
+  assign q_inner_only = stage_desc[W_AT+1].cfg.format == FMT_8QAM;
+  assign q_rings_only = stage_desc[W_AT+1].cfg.format == FMT_16QAM;
+  assign q_rings = stage_desc[W_AT+2].cfg.format == FMT_16QAM;
 
   for (genvar o = 0; o < POLS; o++) begin : g_pol
     for (genvar k = 0; k < P; k++) begin : g_lane
@@ -189,13 +267,17 @@ module pf_foe
         v_late_q[o][k] <= v_q[o][k];
         w_q[o][k] <= w_next[o][k];
         outer_q[o][k] <= pf_outer_pair(w_terms_q[o][k].re_re, w_terms_q[o][k].im_im);
-        if (q_inner_only && outer_q[o][k]) begin
+        if ((q_inner_only && outer_q[o][k]) || (q_rings_only && !pair_ring_q[o][k].kept)) begin
           q_terms_q[o][k] <= '0;
         end else begin
           q_terms_q[o][k] <= pf_square_terms(w_q[o][k]);
         end
-        q_q[o][k] <= pf_round_cplx(
-            pf_square_sum(q_terms_q[o][k]), q_wide, FOE_SQ_SHIFT, FOE_SQ_WIDE_SHIFT
+        q_q[o][k] <= pf_round_shift(
+            pf_square_sum(
+                q_terms_q[o][k]
+            ),
+            q_rings ? pf_q_shift(
+                pair_ring_late_q[o][k]) : SHIFT_W'(FOE_SQ_SHIFT)
         );
       end
     end
@@ -207,8 +289,13 @@ module pf_foe
   always_comb begin
     for (int unsigned k = 0; k < P; k++) begin
       for (int unsigned o = 0; o < POLS; o++) begin
-        w_next[o][k] =
-            pf_round_cplx(pf_square_sum(w_terms_q[o][k]), w_wide, FOE_SQ_SHIFT, FOE_SQ_WIDE_SHIFT);
+        w_next[o][k] = pf_round_shift(
+          pf_square_sum(
+            w_terms_q[o][k]
+          ),
+          w_rings ? pf_w_shift(
+            pair_ring[o][k]) : SHIFT_W'(FOE_SQ_SHIFT)
+        );
       end
       if (w_pair) begin
         w_next[0][k].re = pf_sat_sum(v_late_q[0][k].re, v_late_q[1][k].re);
@@ -248,6 +335,7 @@ module pf_foe
   logic [ALPHA_W-1:0] avg_alpha_q;
   logic [3:0] shift_fine_q;  // alpha % 4, one-hot
   logic [3:0] shift_coarse_q;  // alpha / 4, one-hot
+  round_select_t round_select_q;  // bit alpha - 1, one-hot, none for alpha 0
   cavg_t [CONTEXTS-1:0] avg_state_q;
 
   assign shift_alpha = stage_desc[SHIFT_AT].cfg.foe_alpha;
@@ -268,6 +356,7 @@ module pf_foe
     avg_alpha_q <= shift_alpha;
     shift_fine_q <= 4'b0001 << shift_alpha[1:0];
     shift_coarse_q <= 4'b0001 << shift_alpha[3:2];
+    round_select_q <= pf_round_select_of(shift_alpha);
     if (avg_forward) begin
       avg_read_q <= avg_next;
     end else begin
@@ -276,19 +365,23 @@ module pf_foe
   end
 
   // AVERAGE
-  // The state keeps alpha fraction bits, A - (A >>> alpha) + S, so a statistic below
-  // 2**alpha still moves it.
+  // The state keeps alpha fraction bits, A - rnd(A, alpha) + S, so a statistic below
+  // 2**alpha still moves it. The shift is rounded, A >>> alpha plus bit alpha - 1, so neither
+  // the state nor the mean carries the half step of a floor.
   logic avg_valid;
   logic [CTX_W-1:0] avg_ctx;
   cavg_t avg_q;
   logic [ALPHA_W-1:0] mean_alpha_q;
+  round_select_t mean_round_select_q;
 
   assign avg_valid = stage_desc[AVG_AT].valid;
   assign avg_ctx   = stage_desc[AVG_AT].ctx;
 
   always_comb begin
-    avg_next.re = pf_loop_add(avg_read_q.re, pf_shift(avg_read_q.re), stat_q.re);
-    avg_next.im = pf_loop_add(avg_read_q.im, pf_shift(avg_read_q.im), stat_q.im);
+    avg_next.re = pf_loop_add(avg_read_q.re, pf_shift(avg_read_q.re),
+                              pf_round_bit(avg_read_q.re, round_select_q), stat_q.re);
+    avg_next.im = pf_loop_add(avg_read_q.im, pf_shift(avg_read_q.im),
+                              pf_round_bit(avg_read_q.im, round_select_q), stat_q.im);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -302,18 +395,23 @@ module pf_foe
   always_ff @(posedge clk_i) begin
     avg_q <= avg_next;
     mean_alpha_q <= avg_alpha_q;
+    mean_round_select_q <= round_select_q;
   end
 
   // ANGLE
-  // The mean A >>> alpha stays below 2**18, so it fits the CORDIC. A zero mean gives
+  // The mean rnd(A, alpha) stays below 2**18, so it fits the CORDIC. A zero mean gives
   // angle 0, where the CORDIC would return the sum of its table.
   cavg_t mean;
   logic [CORDIC_LAT-1:0] zero_line_q;
   phase_t cordic_angle;
   phase_t angle;
 
-  assign mean.re = avg_q.re >>> mean_alpha_q;
-  assign mean.im = avg_q.im >>> mean_alpha_q;
+  assign mean.re = (avg_q.re >>> mean_alpha_q) + avg_t'(pf_round_bit(
+      avg_q.re, mean_round_select_q
+  ));
+  assign mean.im = (avg_q.im >>> mean_alpha_q) + avg_t'(pf_round_bit(
+      avg_q.im, mean_round_select_q
+  ));
 
   always_ff @(posedge clk_i) begin
     zero_line_q <= {zero_line_q[CORDIC_LAT-2:0], (mean.re == '0) && (mean.im == '0)};
@@ -464,6 +562,7 @@ module pf_foe
   function automatic earlier_t pf_earlier(input factor_t value);
     earlier_t result;
     result.re   = value.value.re;
+    result.im   = value.value.im;
     result.sum  = value.sum;
     result.diff = value.diff;
     return result;
@@ -512,13 +611,23 @@ module pf_foe
     return coarse;
   endfunction
 
-  // a - shifted + sum, the loop's add. One carry-save row takes the three operands, with the
-  // +1 of the negation in the free low bit of the carry row. The carry-propagate add then
+  // a - (shifted + round) + sum, the loop's add. One carry-save row takes the three operands,
+  // with the +1 of the negation, less the rounding bit, in the free low bit of the carry row. The carry-propagate add then
   // selects its upper half by the carry of the lower half, because a single 34-bit carry
   // chain after the variable shift missed the clock.
   typedef logic [FOE_AVG_W-LOOP_LOW_W-1:0] high_t;
 
-  function automatic avg_t pf_loop_add(input avg_t a, input avg_t shifted, input avg_t sum);
+  function automatic round_select_t pf_round_select_of(input logic [ALPHA_W-1:0] alpha);
+    return (alpha == '0) ? '0 : round_select_t'(1) << (alpha - ALPHA_W'(1));
+  endfunction
+
+  // Bit alpha - 1 of the average, the rounding of its shift
+  function automatic logic pf_round_bit(input avg_t value, input round_select_t select);
+    return |(value[2**ALPHA_W-2:0] & select);
+  endfunction
+
+  function automatic avg_t pf_loop_add(input avg_t a, input avg_t shifted, input logic round,
+                                       input avg_t sum);
     avg_t inverted;
     avg_t sum_row;
     logic [FOE_AVG_W-2:0] majority;
@@ -531,7 +640,7 @@ module pf_foe
     inverted = ~shifted;
     sum_row = a ^ inverted ^ sum;
     majority = (FOE_AVG_W - 1)'((a & inverted) | (a & sum) | (inverted & sum));
-    carry_row = {majority, 1'b1};
+    carry_row = {majority, !round};
     low = {1'b0, sum_row[LOOP_LOW_W-1:0]} + {1'b0, carry_row[LOOP_LOW_W-1:0]};
     high_sum = sum_row[FOE_AVG_W-1:LOOP_LOW_W];
     high_carry = carry_row[FOE_AVG_W-1:LOOP_LOW_W];
@@ -559,6 +668,51 @@ module pf_foe
     result.re = pf_round_sat(value.re, wide, narrow_shift, wide_shift);
     result.im = pf_round_sat(value.im, wide, narrow_shift, wide_shift);
     return result;
+  endfunction
+
+  // DP-16-QAM shifts of w and q by the number of outer points in the pair
+  function automatic logic [SHIFT_W-1:0] pf_w_shift(input pair_ring_t pair);
+    case (pair.outer_count)
+      2'd0: return SHIFT_W'(5);
+      2'd1: return SHIFT_W'(7);
+      default: return SHIFT_W'(11);
+    endcase
+  endfunction
+
+  function automatic logic [SHIFT_W-1:0] pf_q_shift(input pair_ring_t pair);
+    case (pair.outer_count)
+      2'd0: return SHIFT_W'(9);
+      2'd1: return SHIFT_W'(11);
+      default: return SHIFT_W'(10);
+    endcase
+  endfunction
+
+  // Rounded by a shift of 5 to 11 and saturated to a symbol, as the value shifted by one less,
+  // plus one, shifted by one
+  function automatic cplx_t pf_round_shift(input cproduct_t value, input logic [SHIFT_W-1:0] shift);
+    cplx_t result;
+    result.re = pf_round_select(value.re, shift);
+    result.im = pf_round_select(value.im, shift);
+    return result;
+  endfunction
+
+  function automatic sym_t pf_round_select(input product_t value, input logic [SHIFT_W-1:0] shift);
+    product_t early;
+    logic signed [PRODUCT_W:0] rounded;
+    case (shift)
+      SHIFT_W'(5): early = value >>> 4;
+      SHIFT_W'(7): early = value >>> 6;
+      SHIFT_W'(10): early = value >>> 9;
+      SHIFT_W'(11): early = value >>> 10;
+      default: early = value >>> 8;
+    endcase
+    rounded = ((PRODUCT_W + 1)'(early) + (PRODUCT_W + 1)'(1)) >>> 1;
+    if (rounded > (PRODUCT_W + 1)'(2 ** (SYM_W - 1) - 1)) begin
+      return {1'b0, {(SYM_W - 1) {1'b1}}};
+    end else if (rounded < -(PRODUCT_W + 1)'(2 ** (SYM_W - 1))) begin
+      return {1'b1, {(SYM_W - 1) {1'b0}}};
+    end
+    return SYM_W'(rounded);
   endfunction
 
   // Rounded by one of two shifts and saturated to a symbol
@@ -590,9 +744,13 @@ module pf_foe
   logic signed [FOE_AVG_W:0] wide_im;
 
   assign wide_re = (FOE_AVG_W + 1)'(avg_read_q.re) - (FOE_AVG_W + 1)'(avg_read_q.re >>> avg_alpha_q)
-      + (FOE_AVG_W + 1)'(stat_q.re);
+      - (FOE_AVG_W + 1)'(pf_round_bit(
+      avg_read_q.re, round_select_q
+  )) + (FOE_AVG_W + 1)'(stat_q.re);
   assign wide_im = (FOE_AVG_W + 1)'(avg_read_q.im) - (FOE_AVG_W + 1)'(avg_read_q.im >>> avg_alpha_q)
-      + (FOE_AVG_W + 1)'(stat_q.im);
+      - (FOE_AVG_W + 1)'(pf_round_bit(
+      avg_read_q.im, round_select_q
+  )) + (FOE_AVG_W + 1)'(stat_q.im);
 
   // A forwarded average is the one its block one cycle ahead wrote back
   `PF_ASSERT(ForwardedAverage, $past(avg_forward) |-> avg_read_q == avg_state_q[avg_ctx])

@@ -35,6 +35,18 @@ module pf_foe_tb;
     return sat12((x + (longint'(1) <<< (shift - 1))) >>> shift);
   endfunction
 
+  // DP-16-QAM ring of one symbol: 0 inner, 1 middle, 2 outer
+  function automatic int ring(input value_t a, input longint level);
+    longint magnitude;
+    magnitude = a.re * a.re + a.im * a.im;
+    if (magnitude < 6 * level * level) return 0;
+    return (magnitude < 14 * level * level) ? 1 : 2;
+  endfunction
+
+  function automatic longint round_shift(input longint a, input int alpha);
+    return (alpha == 0) ? a : (a + (longint'(1) <<< (alpha - 1))) >>> alpha;
+  endfunction
+
   function automatic value_t square(input value_t a, input int shift);
     value_t result;
     result.re = rnd_sat(a.re * a.re - a.im * a.im, shift);
@@ -105,12 +117,19 @@ module pf_foe_tb;
     stat_im = 0;
     for (int k = 0; k < P; k++) begin
       value_t v[POLS];
+      int pair_ring[POLS];
       for (int o = 0; o < POLS; o++) begin
         value_t now;
+        int now_ring;
+        int before_ring;
         now.re = longint'(yin[o][k].re);
         now.im = longint'(yin[o][k].im);
         v[o].re = rnd_sat(now.re * last[c][o].re + now.im * last[c][o].im, sv);
         v[o].im = rnd_sat(now.im * last[c][o].re - now.re * last[c][o].im, sv);
+        now_ring = ring(now, longint'(desc.cfg.sym_level));
+        before_ring = ring(last[c][o], longint'(desc.cfg.sym_level));
+        // -1 for a pair with a middle-ring point, else the number of outer points
+        pair_ring[o] = (now_ring == 1 || before_ring == 1) ? -1 : now_ring / 2 + before_ring / 2;
         last[c][o] = now;
       end
       if (desc.cfg.format == FMT_BPSK) begin
@@ -125,8 +144,17 @@ module pf_foe_tb;
         for (int o = 0; o < POLS; o++) begin
           value_t w;
           value_t q;
-          w = square(v[o], sw);
-          q = square(w, sw);
+          if (desc.cfg.format == FMT_16QAM) begin
+            int ring_w[3] = '{5, 7, 11};
+            int ring_q[3] = '{9, 11, 10};
+            int outer = (pair_ring[o] < 0) ? 0 : pair_ring[o];
+            w = square(v[o], ring_w[outer]);
+            q = square(w, ring_q[outer]);
+            if (pair_ring[o] < 0) q = '{0, 0};
+          end else begin
+            w = square(v[o], sw);
+            q = square(w, sw);
+          end
           // DP-8-QAM takes inner pairs only
           if (desc.cfg.format == FMT_8QAM && v[o].re * v[o].re + v[o].im * v[o].im >= (1 << 19))
             q = '{0, 0};
@@ -137,14 +165,14 @@ module pf_foe_tb;
     end
 
     // Average, angle, ramp
-    avg_re[c] = avg_re[c] - (avg_re[c] >>> desc.cfg.foe_alpha) + stat_re;
-    avg_im[c] = avg_im[c] - (avg_im[c] >>> desc.cfg.foe_alpha) + stat_im;
+    avg_re[c] = avg_re[c] - round_shift(avg_re[c], int'(desc.cfg.foe_alpha)) + stat_re;
+    avg_im[c] = avg_im[c] - round_shift(avg_im[c], int'(desc.cfg.foe_alpha)) + stat_im;
     freq = 0;
     if (desc.cfg.foe_en) begin
       longint mean_re;
       longint mean_im;
-      mean_re = avg_re[c] >>> desc.cfg.foe_alpha;
-      mean_im = avg_im[c] >>> desc.cfg.foe_alpha;
+      mean_re = round_shift(avg_re[c], int'(desc.cfg.foe_alpha));
+      mean_im = round_shift(avg_im[c], int'(desc.cfg.foe_alpha));
       if (mean_re != 0 || mean_im != 0) begin
         freq = cordic(mean_re, mean_im) >>> ((desc.cfg.format == FMT_BPSK) ? 1 : 2);
       end
