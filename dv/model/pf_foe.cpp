@@ -53,10 +53,6 @@ namespace {
 // A DP-8-QAM pair counts only when both points are inner ones, |v|^2 below twice their own
 const int64_t INNER_PAIR = int64_t(1) << 19;
 
-// DP-16-QAM shifts of w and q by the number of outer points in the pair
-const int RING_W_SHIFT[3] = {5, 7, 11};
-const int RING_Q_SHIFT[3] = {9, 11, 10};
-
 // q of one polarization's v
 Cplx power(int format, const Cplx& v) {
   const Cplx w = sat_rnd(mul(v, v), W_SHIFT[format & 3], 12);
@@ -66,11 +62,8 @@ Cplx power(int format, const Cplx& v) {
 
 // q of a DP-16-QAM pair, zero unless both points sit on the inner or the outer ring
 Cplx ring_power(int level, const Cplx& y, const Cplx& prev, const Cplx& v) {
-  const int now = Foe::ring(level, y), before = Foe::ring(level, prev);
-  if (now == 1 || before == 1) return {};
-  const int outer = now / 2 + before / 2;
-  const Cplx w = sat_rnd(mul(v, v), RING_W_SHIFT[outer], 12);
-  return sat_rnd(mul(w, w), RING_Q_SHIFT[outer], 12);
+  if (Foe::ring(level, y) == 1 || Foe::ring(level, prev) == 1) return {};
+  return power(FMT_16QAM, v);
 }
 
 }  // namespace

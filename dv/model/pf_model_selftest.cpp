@@ -139,7 +139,7 @@ void test_foe() {
   check_point(Foe::term(FMT_BPSK, 128, y, prev), {-56, 21}, "BPSK term is w");
   check_point(Foe::term(FMT_QPSK, 128, y, prev), {5, -5}, "QPSK term is q");
   check_point(Foe::term(FMT_8QAM, 128, y, prev), {5, -5}, "8-QAM term is q of an inner pair");
-  check_point(Foe::term(FMT_16QAM, 128, y, prev), {5, -5}, "16-QAM inner pair, sw 5, sq 9");
+  check_point(Foe::term(FMT_16QAM, 128, y, prev), {0, 0}, "16-QAM inner pair rounds to zero");
 
   // 98304 + j196608 clips v at sv 6 but not at sv 8
   const Cplx outer{384, 384}, outer_prev{384, -128};
@@ -158,11 +158,11 @@ void test_foe() {
   check(Foe::ring(128, {384, 286}) == 1, "16-QAM ring below 14L^2", 1, Foe::ring(128, {384, 286}));
   check(Foe::ring(128, {-384, -288}) == 2, "16-QAM ring from 14L^2", 2, Foe::ring(128, {-384, -288}));
   check(Foe::ring(64, {120, 120}) == 1, "16-QAM ring follows the level", 1, Foe::ring(64, {120, 120}));
-  // Inner, mixed and outer pairs give q of 512, 648 and 410, each on the real axis
+  // Inner, mixed and outer pairs keep the shifts sv 8, sw 11, so q grows with the rings
   const Cplx corner{128, 128}, corner_prev{128, -128}, far{384, -384};
-  check_point(Foe::term(FMT_16QAM, 128, corner, corner_prev), {512, 0}, "16-QAM inner pair q");
-  check_point(Foe::term(FMT_16QAM, 128, corner, far), {648, 0}, "16-QAM mixed pair q");
-  check_point(Foe::term(FMT_16QAM, 128, outer, far), {410, 0}, "16-QAM outer pair q");
+  check_point(Foe::term(FMT_16QAM, 128, corner, corner_prev), {0, 0}, "16-QAM inner pair q");
+  check_point(Foe::term(FMT_16QAM, 128, corner, far), {3, 0}, "16-QAM mixed pair q");
+  check_point(Foe::term(FMT_16QAM, 128, outer, far), {205, 0}, "16-QAM outer pair q");
 
   // DP-BPSK squares the sum of both polarizations' v. Sent as x = a + jb, y = ja + b, the
   // pair a = b = 1 after a = b = 1 gives v = 313 + 313 and w = 765, and a = 1, b = -1 after
@@ -189,7 +189,7 @@ void test_foe() {
                               {{60, -80}, {100, 50}},
                               {{60, -80}, {100, 50}},
                               {{384, -384}, {128, 128}}};
-  const Cplx expected[4] = {{-392, 21}, {35, -5}, {35, -5}, {4536, 0}};
+  const Cplx expected[4] = {{-392, 21}, {35, -5}, {35, -5}, {21, 0}};
   for (int format = 0; format < 4; ++format) {
     Config cfg;
     cfg.format = format;

@@ -262,14 +262,11 @@ class Receiver:
             statistic = np.sum(np.where(inner, v ** 4, 0))
         elif cfg.format == "16qam":
             # Inner and outer ring points sit at odd multiples of 45 degrees, so their pairs share
-            # one fourth power. The outer ring is scaled to the inner one and the middle left out.
-            def ring(symbols):
+            # one fourth power. Pairs with a middle-ring point are left out.
+            def kept(symbols):
                 magnitude = np.abs(symbols) ** 2 / cfg.sym_level ** 2
-                kept = (magnitude < RING_BOUNDS[0]) | (magnitude >= RING_BOUNDS[1])
-                return np.where(magnitude >= RING_BOUNDS[1], symbols / 3, symbols), kept
-            now, kept_now = ring(y)
-            before, kept_before = ring(previous)
-            statistic = np.sum(np.where(kept_now & kept_before, (now * np.conj(before)) ** 4, 0))
+                return (magnitude < RING_BOUNDS[0]) | (magnitude >= RING_BOUNDS[1])
+            statistic = np.sum(np.where(kept(y) & kept(previous), v ** 4, 0))
         else:
             statistic = np.sum(v ** cfg.power)
         self.foe_average += (statistic - self.foe_average) / 2 ** cfg.foe_alpha
