@@ -229,7 +229,8 @@ elab: $(PF_ELAB_TARGETS)
 PF_PNR_PIECES ?= pf_sched pf_regs pf_ingress pf_ctx_store pf_demap pf_egress pf_pilot \
   pf_ffe_lane pf_bps_dist pf_bps_argmin pf_rotate pf_cordic pf_adapt_cma \
   pf_rotate_forward pf_foe_delay pf_bps_delay \
-  pf_adapt_delay pf_adapt_dd pf_adapt_grad pf_adapt_bank pf_adapt_step
+  pf_adapt_delay pf_adapt_dd pf_adapt_grad pf_adapt_bank pf_adapt_step \
+  pf_foe_input pf_foe_rings pf_foe_lane pf_foe_average pf_foe_ramp
 
 # Pieces whose module is built with other parameters than its defaults, as
 # its instances are in the min build

@@ -40,7 +40,7 @@ Units
      - CMA, radius-directed and decision-directed errors, gradient
        accumulation, updates
      - accumulators, period count, mode
-   * - ``pf_foe``
+   * - ``pf_foe`` and its modules
      - second- or fourth-power frequency estimate, CORDIC, phase ramp
      - average, phase accumulator, last symbol
    * - ``pf_bps``
@@ -205,17 +205,17 @@ saturates it.
      - ``v``: sum of the pieces, rounding and saturation; ``|y|^2`` of every
        symbol; the ring bounds ``6 L^2`` and ``14 L^2``
    * - 3
-     - square products of ``v``; ``v`` delayed; the ring of every symbol
+     - square products of ``v``; ``v`` delayed; the ring flag of every
+       symbol (inner or outer)
    * - 4
-     - ``w``: rounding and saturation with the shift of the format or, for
-       DP-16-QAM, of the pair's rings, or for DP-BPSK ``sat(v_x + v_y)`` in
+     - ``w``: rounding and saturation, or for DP-BPSK ``sat(v_x + v_y)`` in
        the first polarization and zero in the second; the outer-pair flag
-       from ``|v|^2``
+       from ``|v|^2``; the ring-pair flag
    * - 5
      - square products of ``w``, or zero for a DP-8-QAM outer pair and a
        DP-16-QAM pair with a middle-ring point
    * - 6
-     - ``q``: rounding and saturation, DP-16-QAM with the pair's shift
+     - ``q``: rounding and saturation
    * - 7
      - partial sums over eight lanes of both polarizations
    * - 8
@@ -268,6 +268,48 @@ The phase ramp and the per-context phase accumulator follow, and the
 derotation reads the FFE outputs from a RAM delay line, so the estimate of a
 block is applied to that same block.
 
+The estimator is split into modules of its own, so that each can be
+synthesized and laid out alone at the min build. ``pf_foe`` holds no logic
+of its own: it connects the instances below, the descriptor line
+(``pf_desc_line``), the symbol delay (``pf_delay_ram``) and the ``2P``
+derotators (``pf_rotate``), and selects the fields and stages of the
+descriptor that each instance reads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Instances
+     - Stages
+     - Work
+   * - ``pf_foe_input``
+     - 1
+     - 0
+     - input registers with the factor sums, the context's last symbols
+   * - ``pf_foe_rings``
+     - 1
+     - 1 to 3
+     - ``|y|^2``, ring bounds and ring flags of the ``P + 1`` symbols of
+       each polarization
+   * - ``pf_foe_lane``
+     - ``P``, one per symbol
+     - 1 to 6
+     - ``v``, ``w`` and ``q`` of both polarizations, the DP-8-QAM and
+       DP-16-QAM pair masks
+   * - ``pf_foe_average``
+     - 1
+     - 7 to 10
+     - partial sums, block statistic, average loop, rounded mean and its
+       zero flag line
+   * - ``pf_cordic``
+     - 1
+     - 10 to 24
+     - angle of the mean
+   * - ``pf_foe_ramp``
+     - 1
+     - 25 to 30
+     - frequency, phase ramp, phase accumulator and the lane phases' line
+
 Every format-dependent choice is made from the descriptor of the stage that
 uses it (``desc.cfg.format``):
 
@@ -288,7 +330,7 @@ uses it (``desc.cfg.format``):
      - 9
      - 9
      - 9
-     - by the pair's rings
+     - 11
    * - summed value
      - ``W`` of ``v_x + v_y``
      - ``q``

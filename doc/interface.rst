@@ -370,36 +370,17 @@ symbol is taken from ``m = y.re^2 + y.im^2`` (exact) and ``L = sym_level``:
 inner for ``m < 6*L*L``, outer for ``m >= 14*L*L`` and middle otherwise.
 The pair of lane ``k`` is ``y_o[k]`` and ``y_o[k-1]``, and ``y_o[-1]`` is
 the context's last FFE output of the previous block (zero, so inner, for
-the restart block). For a pair with ``n`` outer points (0, 1 or 2), ``w_o``
-and ``q_o`` take the shifts ``sw`` and ``sq`` of the table below in place
-of the format's ``sw``. ``v_o`` keeps ``sv`` = 8.
-
-.. list-table::
-   :header-rows: 1
-
-   * - ``n``
-     - ``sw``
-     - ``sq``
-     - ``|q_o|`` at ``L`` = 128
-   * - 0
-     - 5
-     - 9
-     - 512
-   * - 1
-     - 7
-     - 11
-     - 648
-   * - 2
-     - 11
-     - 10
-     - 410
+the restart block).
 
 The inner and outer points lie at odd multiples of 45 degrees, so every kept
 pair has ``v^4`` on the positive real axis and the statistic has no
-self-noise from the modulation. The middle ring (``|a|^2 = 10 L^2``) is left
-out, and the shifts bring the three kinds of pair to about one amplitude, so
-a pair with outer points does not outweigh the others. Kept pairs are a
-quarter of the lanes.
+self-noise from the modulation. The pairs keep the format's shifts, so a
+pair of outer points weighs most. At the recommended ``sym_level`` of 128,
+two outer points give ``|q_o|`` = 205, an inner and an outer point 3, and
+two inner points 0. We tried scaling the outer ring to the inner one, so
+that every kept pair weighs the same, and at the accuracy reference point
+the floating-point model lost lock, because the inner points carry the
+lowest SNR.
 
 DP-BPSK squares the sum of both outputs' ``v`` at the same ``k``::
 
@@ -451,7 +432,7 @@ own, so the DP-BPSK statistic must not be formed per output.
      - ``a_b >>> 2``
    * - DP-16-QAM
      - 8
-     - by pair, above
+     - 11
      - sum of ``q`` of inner and outer ring pairs
      - ``a_b >>> 2``
 

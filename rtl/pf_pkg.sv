@@ -191,6 +191,23 @@ package pf_pkg;
     tap_store_t delta;
   } pf_update_t;
 
+  // FREQUENCY ESTIMATOR
+  localparam int unsigned FOE_BOUND_W = 2 * LEVEL_W + 4;  // 14 L^2, unsigned
+  typedef logic signed [SYM_W:0] foe_pair_t;
+  typedef struct packed {
+    cplx_t     value;
+    foe_pair_t sum;    // re + im
+    foe_pair_t diff;   // re - im
+  } foe_factor_t;
+  typedef foe_factor_t [POLS-1:0][P-1:0] foe_factor_block_t;
+  typedef struct packed {
+    sym_t      re;
+    foe_pair_t sum;
+    foe_pair_t diff;
+  } foe_earlier_t;
+  typedef logic [POLS-1:0][P:0] foe_ring_block_t;  // inner or outer DP-16-QAM ring, entry 0 earlier
+  typedef logic signed [CORDIC_W-1:0] cordic_t;
+
   // PIPELINE TIMING
   // Cycle budget of each unit, from its input descriptor to its output.
   // The issue cycle t0 is when pf_sched presents the descriptor.

@@ -19,6 +19,11 @@ rtl/pf_adapt_bank.sv
 rtl/pf_adapt_step.sv
 rtl/pf_adapt.sv
 rtl/pf_cordic.sv
+rtl/pf_foe_input.sv
+rtl/pf_foe_rings.sv
+rtl/pf_foe_lane.sv
+rtl/pf_foe_average.sv
+rtl/pf_foe_ramp.sv
 rtl/pf_foe.sv
 rtl/pf_bps_decide.sv
 rtl/pf_bps_dist.sv

@@ -144,17 +144,10 @@ module pf_foe_tb;
         for (int o = 0; o < POLS; o++) begin
           value_t w;
           value_t q;
-          if (desc.cfg.format == FMT_16QAM) begin
-            int ring_w[3] = '{5, 7, 11};
-            int ring_q[3] = '{9, 11, 10};
-            int outer = (pair_ring[o] < 0) ? 0 : pair_ring[o];
-            w = square(v[o], ring_w[outer]);
-            q = square(w, ring_q[outer]);
-            if (pair_ring[o] < 0) q = '{0, 0};
-          end else begin
-            w = square(v[o], sw);
-            q = square(w, sw);
-          end
+          w = square(v[o], sw);
+          q = square(w, sw);
+          // DP-16-QAM takes inner and outer ring pairs only
+          if (desc.cfg.format == FMT_16QAM && pair_ring[o] < 0) q = '{0, 0};
           // DP-8-QAM takes inner pairs only
           if (desc.cfg.format == FMT_8QAM && v[o].re * v[o].re + v[o].im * v[o].im >= (1 << 19))
             q = '{0, 0};
