@@ -21,6 +21,7 @@ Foe::Foe(const Params& params) : params_(params) { restart(); }
 
 void Foe::restart() {
   average_ = {};
+  count_ = 0;
   phase_ = 0;
   frequency_ = 0;
   last_[0] = last_[1] = {};
@@ -77,6 +78,12 @@ int Foe::ring(int level, const Cplx& y) {
 
 int64_t Foe::mean_of(int64_t a, int alpha) { return rnd(a, alpha); }
 
+int Foe::mean_shift(int alpha, int64_t count) {
+  int level = 0;
+  while ((int64_t(2) << level) <= count) ++level;
+  return std::min(alpha, level);
+}
+
 Cplx Foe::term(int format, int level, const Cplx y[2], const Cplx prev[2]) {
   const int sv = V_SHIFT[format & 3], sw = W_SHIFT[format & 3];
   const Cplx x_v = sat_rnd(mul_conj(y[0], prev[0]), sv, 12);
@@ -125,8 +132,10 @@ SymBlock Foe::process(const Config& cfg, const SymBlock& y, std::vector<int64_t>
   // AVERAGE AND ANGLE
   average_.re = average_.re - mean_of(average_.re, cfg.foe_alpha) + stat.re;
   average_.im = average_.im - mean_of(average_.im, cfg.foe_alpha) + stat.im;
-  const int64_t mean_re = mean_of(average_.re, cfg.foe_alpha);
-  const int64_t mean_im = mean_of(average_.im, cfg.foe_alpha);
+  count_ = std::min(count_ + 1, int64_t(1) << 15);
+  const int shift = mean_shift(cfg.foe_alpha, count_);
+  const int64_t mean_re = mean_of(average_.re, shift);
+  const int64_t mean_im = mean_of(average_.im, shift);
   const int64_t angle = (mean_re == 0 && mean_im == 0) ? 0 : cordic(mean_re, mean_im);
   frequency_ = cfg.foe_en ? frequency_of(cfg.format, angle) : 0;
 

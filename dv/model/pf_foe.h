@@ -25,6 +25,9 @@ class Foe {
   static int ring(int level, const Cplx& y);
   // rnd(a, alpha), the shift of the average
   static int64_t mean_of(int64_t a, int alpha);
+  // Shift of the mean after count blocks: foe_alpha, or less while 2^foe_alpha blocks
+  // have not yet been averaged
+  static int mean_shift(int alpha, int64_t count);
   static int64_t frequency_of(int format, int64_t angle);
 
   const Cplx& average() const { return average_; }
@@ -34,6 +37,7 @@ class Foe {
   Params params_;
   Cplx average_;
   int64_t phase_ = 0;
+  int64_t count_ = 0;  // blocks averaged, up to 2^15
   int64_t frequency_ = 0;
   Cplx last_[2];
 };

@@ -222,6 +222,15 @@ void test_foe() {
     check_point(foe.average(), {27, -4}, "average decays by its rounded shift");
     check(Foe::mean_of(-12, 3) == -1 && Foe::mean_of(-13, 3) == -2 && Foe::mean_of(7, 0) == 7,
           "mean rounds half up", -1, Foe::mean_of(-12, 3));
+    // The mean's shift follows floor(log2(blocks)) until it reaches foe_alpha
+    check(Foe::mean_shift(10, 1) == 0, "mean shift after one block", 0, Foe::mean_shift(10, 1));
+    check(Foe::mean_shift(10, 3) == 1, "mean shift after three blocks", 1, Foe::mean_shift(10, 3));
+    check(Foe::mean_shift(10, 4) == 2, "mean shift after four blocks", 2, Foe::mean_shift(10, 4));
+    check(Foe::mean_shift(10, 32768) == 10, "mean shift at foe_alpha", 10, Foe::mean_shift(10, 32768));
+    check(Foe::mean_shift(15, 32767) == 14, "mean shift below 2^15 blocks", 14,
+          Foe::mean_shift(15, 32767));
+    check(Foe::mean_shift(15, 32768) == 15, "mean shift at 2^15 blocks", 15,
+          Foe::mean_shift(15, 32768));
   }
 
   // A zero mean gives angle 0, not the CORDIC's answer for (0, 0)
