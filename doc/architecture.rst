@@ -222,10 +222,11 @@ saturates it.
      - block statistic; the context's average is read, and the one-hot
        selects of its shift are formed from ``foe_alpha``
    * - 9
-     - average loop, written back to the context's state
+     - average loop and block count, written back to the context's state;
+       the mean's shift from the count
    * - 10
-     - mean (the average shifted down by ``foe_alpha`` and rounded), its
-       zero flag, and the CORDIC's pre-rotation signs and folded operands
+     - mean (the average shifted down and rounded), its zero flag, and the
+       CORDIC's pre-rotation signs and folded operands
    * - 11 to 24
      - CORDIC, one iteration per stage
    * - 25
@@ -245,7 +246,8 @@ takes its square in the same stage from the pair sum, so the summing stages
 are shared by all formats.
 
 Three per-context recurrences close in one stage each: the last symbols in
-stage 0, the average in stage 9 and the phase accumulator in stage 26. The
+stage 0, the average and its saturating block count in stage 9 and the phase
+accumulator in stage 26. The
 average is read in stage 8. When the block one cycle ahead is in the loop
 with the same context, its result has not been written back yet, so the
 read register takes that block's sum instead. The average keeps

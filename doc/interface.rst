@@ -441,7 +441,15 @@ not lost. Its shift is rounded, in the loop and in the mean, so neither
 carries the half step that a floor would leave::
 
   A_b = A_(b-1) - rnd(A_(b-1), foe_alpha) + S_b        component by component, 34 bits
-  M_b = rnd(A_b, foe_alpha)
+  c_b = min(b + 1, 2^15)
+  s_b = min(foe_alpha, floor(log2(c_b)))
+  M_b = rnd(A_b, s_b)
+
+``b`` counts the blocks from the restart block (0). Until ``2^foe_alpha``
+blocks are in the average, ``A >>> foe_alpha`` would be a small vector whose
+angle moves in steps of tens of 16-bit turns per symbol. The shift ``s_b``
+keeps ``M`` near the scale of one block's statistic from the restart block
+on.
 
 with ``A`` zero before the restart block. The angle ``a_b`` of ``M_b`` is
 found by the vectoring CORDIC below, and is 0 when both components of

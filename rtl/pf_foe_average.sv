@@ -21,6 +21,7 @@ module pf_foe_average
   localparam int unsigned CORDIC_LAT = CORDIC_ITERS + 1;
   localparam int unsigned LOOP_LOW_W = FOE_AVG_W / 2;  // low part of the average's add
   localparam int unsigned ROUND_W = 2 ** ALPHA_W - 1;  // bits that can round the shift
+  localparam int unsigned BLOCKS_W = 2 ** ALPHA_W;  // blocks averaged, up to 2^15
   localparam int unsigned PART_LANES = SUB_SYMS;
   localparam int unsigned PARTS = P / PART_LANES;
 
@@ -36,6 +37,7 @@ module pf_foe_average
 
   typedef logic signed [FOE_AVG_W-1:0] avg_t;
   typedef logic [ROUND_W-1:0] round_select_t;
+  typedef logic [BLOCKS_W-1:0] count_t;
   typedef struct packed {
     avg_t im;
     avg_t re;
@@ -72,6 +74,9 @@ module pf_foe_average
   logic [3:0] shift_coarse_q;  // alpha / 4, one-hot
   round_select_t round_select_q;  // bit alpha - 1, one-hot, none for alpha 0
   cavg_t [CONTEXTS-1:0] avg_state_q;
+  count_t count_read_q;
+  count_t count_next;
+  count_t [CONTEXTS-1:0] count_state_q;
 
   assign avg_forward = !shift_restart_i && avg_valid_i && (avg_ctx_i == shift_ctx_i);
 
@@ -91,9 +96,11 @@ module pf_foe_average
     shift_coarse_q <= 4'b0001 << shift_alpha_i[3:2];
     round_select_q <= pf_round_select_of(shift_alpha_i);
     if (avg_forward) begin
-      avg_read_q <= avg_next;
+      avg_read_q   <= avg_next;
+      count_read_q <= count_next;
     end else begin
-      avg_read_q <= shift_restart_i ? '0 : avg_state_q[shift_ctx_i];
+      avg_read_q   <= shift_restart_i ? '0 : avg_state_q[shift_ctx_i];
+      count_read_q <= shift_restart_i ? '0 : count_state_q[shift_ctx_i];
     end
   end
 
@@ -130,20 +137,30 @@ module pf_foe_average
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      avg_state_q <= '0;
+      avg_state_q   <= '0;
+      count_state_q <= '0;
     end else if (avg_valid_i) begin
-      avg_state_q[avg_ctx_i] <= avg_next;
+      avg_state_q[avg_ctx_i]   <= avg_next;
+      count_state_q[avg_ctx_i] <= count_next;
     end
   end
 
+  // MEAN SHIFT
+  // Until 2^alpha blocks are in the average, the mean is shifted by floor(log2(blocks)) only,
+  // because A >>> alpha would be a small vector whose angle moves in coarse steps.
+  logic [ALPHA_W-1:0] mean_shift;
+
+  assign count_next = count_read_q[BLOCKS_W-1] ? count_read_q : count_read_q + count_t'(1);
+  assign mean_shift = pf_min_shift(avg_alpha_q, pf_log2(count_next));
+
   always_ff @(posedge clk_i) begin
     avg_q <= avg_next;
-    mean_alpha_q <= avg_alpha_q;
-    mean_round_select_q <= round_select_q;
+    mean_alpha_q <= mean_shift;
+    mean_round_select_q <= pf_round_select_of(mean_shift);
   end
 
   // MEAN
-  // The mean rnd(A, alpha) stays below 2**18, so it fits the CORDIC. A zero mean gives
+  // The mean rnd(A, shift) stays below 2**18, so it fits the CORDIC. A zero mean gives
   // angle 0, where the CORDIC would return the sum of its table, so its flag travels beside
   // the CORDIC's stages.
   cavg_t mean;
@@ -183,6 +200,21 @@ module pf_foe_average
       coarse  = coarse | (shifted & {FOE_AVG_W{shift_coarse_q[c]}});
     end
     return coarse;
+  endfunction
+
+  // floor(log2(count)), 0 for a count of 0 or 1
+  function automatic logic [ALPHA_W-1:0] pf_log2(input count_t count);
+    logic [ALPHA_W-1:0] level;
+    level = '0;
+    for (int unsigned b = 1; b < BLOCKS_W; b++) begin
+      if (count[b]) level = ALPHA_W'(b);
+    end
+    return level;
+  endfunction
+
+  function automatic logic [ALPHA_W-1:0] pf_min_shift(input logic [ALPHA_W-1:0] alpha,
+                                                      input logic [ALPHA_W-1:0] level);
+    return (level < alpha) ? level : alpha;
   endfunction
 
   function automatic round_select_t pf_round_select_of(input logic [ALPHA_W-1:0] alpha);
@@ -244,6 +276,8 @@ module pf_foe_average
 
   // A forwarded average is the one its block one cycle ahead wrote back
   `PF_ASSERT(ForwardedAverage, $past(avg_forward) |-> avg_read_q == avg_state_q[avg_ctx_i])
+  `PF_ASSERT(ForwardedCount, $past(avg_forward) |-> count_read_q == count_state_q[avg_ctx_i])
+  `PF_ASSERT(CountSaturates, avg_valid_i |-> count_next <= count_t'(2 ** (BLOCKS_W - 1)))
   `PF_ASSERT(AverageFitsRe, avg_valid_i |-> (wide_re == (FOE_AVG_W + 1)'(avg_next.re)))
   `PF_ASSERT(AverageFitsIm, avg_valid_i |-> (wide_im == (FOE_AVG_W + 1)'(avg_next.im)))
 

@@ -85,6 +85,7 @@ module pf_foe_tb;
   longint avg_re[CONTEXTS];
   longint avg_im[CONTEXTS];
   longint phase [CONTEXTS];
+  longint blocks[CONTEXTS];
   value_t last  [CONTEXTS] [POLS];
 
   typedef struct {
@@ -109,6 +110,7 @@ module pf_foe_tb;
       avg_re[c] = 0;
       avg_im[c] = 0;
       phase[c]  = 0;
+      blocks[c] = 0;
       for (int o = 0; o < POLS; o++) last[c][o] = '{0, 0};
     end
 
@@ -160,12 +162,17 @@ module pf_foe_tb;
     // Average, angle, ramp
     avg_re[c] = avg_re[c] - round_shift(avg_re[c], int'(desc.cfg.foe_alpha)) + stat_re;
     avg_im[c] = avg_im[c] - round_shift(avg_im[c], int'(desc.cfg.foe_alpha)) + stat_im;
+    if (blocks[c] < (1 << 15)) blocks[c]++;
     freq = 0;
     if (desc.cfg.foe_en) begin
       longint mean_re;
       longint mean_im;
-      mean_re = round_shift(avg_re[c], int'(desc.cfg.foe_alpha));
-      mean_im = round_shift(avg_im[c], int'(desc.cfg.foe_alpha));
+      int shift;
+      shift = 0;
+      while ((longint'(2) <<< shift) <= blocks[c]) shift++;
+      if (shift > int'(desc.cfg.foe_alpha)) shift = int'(desc.cfg.foe_alpha);
+      mean_re = round_shift(avg_re[c], shift);
+      mean_im = round_shift(avg_im[c], shift);
       if (mean_re != 0 || mean_im != 0) begin
         freq = cordic(mean_re, mean_im) >>> ((desc.cfg.format == FMT_BPSK) ? 1 : 2);
       end
