@@ -117,10 +117,6 @@ PF_TB_FORMAT_TESTS := formats_shares formats_shares_min formats_shares_max slips
   multi_context_isolation_formats update_delay_corner commit_share_format_stalled format_registers
 TESTS += $(PF_TB_FORMAT_TESTS) vector_run_example
 
-# Known failure, listed with its reason in the README: DP-16-QAM has bit errors
-# before the first slip, bit-exact against the model.
-KNOWN_FAIL += slips_formats
-
 # PILOT PAIR WRAP AND FREQUENCY AVERAGE COMMIT
 # pilot_pair_wrap restarts with the pilot pair at frame positions N-1 and 0. foe_alpha_commit
 # lowers foe_alpha on a settled context (review case V1) beside seven others.
