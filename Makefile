@@ -230,7 +230,7 @@ PF_PNR_PIECES ?= pf_sched pf_regs pf_ingress pf_ctx_store pf_demap pf_egress pf_
   pf_ffe_lane pf_bps_dist pf_bps_argmin pf_rotate pf_cordic pf_adapt_cma \
   pf_rotate_forward pf_foe_delay pf_bps_delay \
   pf_adapt_delay pf_adapt_dd pf_adapt_grad pf_adapt_bank pf_adapt_step \
-  pf_foe_input pf_foe_rings pf_foe_lane pf_foe_average pf_foe_ramp pf_foe_desc_line
+  pf_foe_input pf_foe_rings pf_foe_lane pf_foe_average pf_foe_ramp
 
 # Pieces whose module is built with other parameters than its defaults, as
 # its instances are in the min build
@@ -240,8 +240,6 @@ PF_PIECE_MODULE_pf_foe_delay      := pf_delay_ram
 PF_PIECE_PARAMS_pf_foe_delay      := WIDTH=384 LAG=25
 PF_PIECE_MODULE_pf_bps_delay      := pf_delay_ram
 PF_PIECE_PARAMS_pf_bps_delay      := WIDTH=192 LAG=9
-PF_PIECE_MODULE_pf_foe_desc_line  := pf_desc_line
-PF_PIECE_PARAMS_pf_foe_desc_line  := DEPTH=31
 .PHONY: pnr pnr-report equiv
 
 pnr:
