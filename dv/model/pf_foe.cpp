@@ -133,7 +133,7 @@ SymBlock Foe::process(const Config& cfg, const SymBlock& y, std::vector<int64_t>
   average_.re = average_.re - mean_of(average_.re, cfg.foe_alpha) + stat.re;
   average_.im = average_.im - mean_of(average_.im, cfg.foe_alpha) + stat.im;
   count_ = std::min(count_ + 1, int64_t(1) << 15);
-  const int shift = mean_shift(cfg.foe_alpha, count_);
+  const int shift = cfg.format == FMT_16QAM ? mean_shift(cfg.foe_alpha, count_) : cfg.foe_alpha;
   const int64_t mean_re = mean_of(average_.re, shift);
   const int64_t mean_im = mean_of(average_.im, shift);
   const int64_t angle = (mean_re == 0 && mean_im == 0) ? 0 : cordic(mean_re, mean_im);

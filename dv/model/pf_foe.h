@@ -25,8 +25,8 @@ class Foe {
   static int ring(int level, const Cplx& y);
   // rnd(a, alpha), the shift of the average
   static int64_t mean_of(int64_t a, int alpha);
-  // Shift of the mean after count blocks: foe_alpha, or less while 2^foe_alpha blocks
-  // have not yet been averaged
+  // Shift of the DP-16-QAM mean after count blocks: foe_alpha, or less while 2^foe_alpha
+  // blocks have not yet been averaged
   static int mean_shift(int alpha, int64_t count);
   static int64_t frequency_of(int format, int64_t angle);
 
