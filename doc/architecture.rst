@@ -223,7 +223,7 @@ saturates it.
        selects of its shift are formed from ``foe_alpha``
    * - 9
      - average loop and block count, written back to the context's state;
-       the mean's shift from the count
+       the mean's shift, for DP-16-QAM from the count
    * - 10
      - mean (the average shifted down and rounded), its zero flag, and the
        CORDIC's pre-rotation signs and folded operands

@@ -441,17 +441,18 @@ not lost. Its shift is rounded, in the loop and in the mean, so neither
 carries the half step that a floor would leave::
 
   A_b = A_(b-1) - rnd(A_(b-1), foe_alpha) + S_b        component by component, 34 bits
-  c_b = min(b + 1, 2^15)
-  s_b = min(foe_alpha, floor(log2(c_b)))
   M_b = rnd(A_b, s_b)
 
-``b`` counts the blocks from the restart block (0). Until ``2^foe_alpha``
-blocks are in the average, ``A >>> foe_alpha`` would be a small vector whose
-angle moves in steps of tens of 16-bit turns per symbol. The shift ``s_b``
-keeps ``M`` near the scale of one block's statistic from the restart block
-on.
+For DP-16-QAM ``s_b = min(foe_alpha, floor(log2(c_b)))`` with
+``c_b = min(b + 1, 2^15)``, where ``b`` counts the blocks from the restart
+block (0). For the other formats ``s_b = foe_alpha``. The DP-16-QAM
+statistic is carried by about a sixteenth of the lanes, so until
+``2^foe_alpha`` blocks are in the average, ``A >>> foe_alpha`` would be a
+small vector whose angle moves in steps of tens of 16-bit turns per symbol.
+The shift ``s_b`` keeps its ``M`` near the scale of one block's statistic
+from the restart block on. ``A`` is zero before the restart block.
 
-with ``A`` zero before the restart block. The angle ``a_b`` of ``M_b`` is
+The angle ``a_b`` of ``M_b`` is
 found by the vectoring CORDIC below, and is 0 when both components of
 ``M_b`` are 0. The frequency ``f_b`` (16-bit turns per symbol) is taken from
 the angle as the table above gives, or is zero when ``foe_en`` is clear.

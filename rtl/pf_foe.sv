@@ -134,6 +134,7 @@ module pf_foe
       .shift_alpha_i  (stage_desc[SHIFT_AT].cfg.foe_alpha),
       .avg_valid_i    (stage_desc[AVG_AT].valid),
       .avg_ctx_i      (stage_desc[AVG_AT].ctx),
+      .avg_format_i   (stage_desc[AVG_AT].cfg.format),
       .mean_valid_i   (stage_desc[MEAN_AT].valid),
       .mean_x_o       (mean_x),
       .mean_y_o       (mean_y),

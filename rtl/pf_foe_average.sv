@@ -10,6 +10,7 @@ module pf_foe_average
     input  logic       [ALPHA_W-1:0] shift_alpha_i,
     input  logic                     avg_valid_i,      // block two cycles after q_i
     input  logic       [  CTX_W-1:0] avg_ctx_i,
+    input  pf_format_e               avg_format_i,
     input  logic                     mean_valid_i,     // checks only
     output cordic_t                  mean_x_o,         // three cycles after q_i
     output cordic_t                  mean_y_o,
@@ -146,12 +147,14 @@ module pf_foe_average
   end
 
   // MEAN SHIFT
-  // Until 2^alpha blocks are in the average, the mean is shifted by floor(log2(blocks)) only,
-  // because A >>> alpha would be a small vector whose angle moves in coarse steps.
+  // Until 2^alpha blocks are in a DP-16-QAM average, the mean is shifted by floor(log2(blocks))
+  // only, because A >>> alpha would be a small vector whose angle moves in coarse steps.
   logic [ALPHA_W-1:0] mean_shift;
 
   assign count_next = count_read_q[BLOCKS_W-1] ? count_read_q : count_read_q + count_t'(1);
-  assign mean_shift = pf_min_shift(avg_alpha_q, pf_log2(count_next));
+  assign mean_shift = (avg_format_i == FMT_16QAM) ? pf_min_shift(
+      avg_alpha_q, pf_log2(count_next)
+  ) : avg_alpha_q;
 
   always_ff @(posedge clk_i) begin
     avg_q <= avg_next;

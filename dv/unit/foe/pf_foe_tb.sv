@@ -170,7 +170,8 @@ module pf_foe_tb;
       int shift;
       shift = 0;
       while ((longint'(2) <<< shift) <= blocks[c]) shift++;
-      if (shift > int'(desc.cfg.foe_alpha)) shift = int'(desc.cfg.foe_alpha);
+      if (shift > int'(desc.cfg.foe_alpha) || desc.cfg.format != FMT_16QAM)
+        shift = int'(desc.cfg.foe_alpha);
       mean_re = round_shift(avg_re[c], shift);
       mean_im = round_shift(avg_im[c], shift);
       if (mean_re != 0 || mean_im != 0) begin
