@@ -29,10 +29,11 @@ configuration.
   every mode. An update formed from block `n` applies exactly at block
   `n + D`, with `D` following the context's share.
 - Feed-forward frequency estimate with an average that keeps its fraction
-  bits. DP-BPSK squares the sum of both outputs' differential products, so
-  it separates on an elliptical polarization state. DP-QPSK and DP-16-QAM
-  take the fourth power, and DP-8-QAM the fourth power of its inner pairs
-  only.
+  bits and rounds its shift. DP-BPSK squares the sum of both outputs'
+  differential products, so it separates on an elliptical polarization
+  state. DP-QPSK takes the fourth power, DP-8-QAM the fourth power of its
+  inner pairs only, and DP-16-QAM that of pairs on its inner and outer rings
+  only (QPSK partitioning by `|y|^2` against bounds from `sym_level`).
 - Blind phase search with unwrap per polarization over the format's symmetry
   angle.
 - Pilot frame hunt over every frame position, which finds the pilot pair in
@@ -111,14 +112,14 @@ Each figure names the target that measured it. Nothing else is claimed.
 | result | value | measured by |
 |---|---|---|
 | accuracy reference point: DP-16-QAM, 6.8 GBd (16 slots), 500 kHz linewidth, 50 ps DGD | Es/N0 14.2 dB, where the floating-point model gives BER 2.0e-2 | `make accuracy-model` |
-| BER over 1,110,048 bits after acquisition, floating-point / bit-exact model | 1.968e-2 / 1.964e-2 (-0.2%, bound 10%) | `make accuracy-model` |
-| output SNR, floating-point / bit-exact model | 13.28 dB / 13.27 dB (-0.01 dB, bound 0.2 dB) | `make accuracy-model` |
+| BER over 1,110,048 bits after acquisition, floating-point / bit-exact model | 2.044e-2 / 2.040e-2 (-0.2%, bound 10%) | `make accuracy-model` |
+| output SNR, floating-point / bit-exact model | 13.22 dB / 13.28 dB (+0.06 dB, bound 0.2 dB) | `make accuracy-model` |
 | the engine on the same vectors, bit-exact against the model | 5,500 beats, no mismatch; lock at symbol 8,032; 29,543 bit errors in 1,301,760 bits counted from lock | `make accuracy` (`accuracy_16qam`) |
 | same point with the frequency estimate off | BER 1.959e-2 / 2.053e-2 (+4.8%), SNR 13.30 / 13.24 dB | `make accuracy-model-nofoe` |
 | channel ranges: DP-QPSK and DP-16-QAM, 10 and 50 ps DGD, 10 and 100 kHz SOP, 4 and 32 slots | 15 of 16 channels pass in both models, and 15 of 16 through the engine, bit-exact | `make channel-ranges`, `make channel-ranges-engine` |
 | frame lock, DP-QPSK, pilot period 40 / 256 | 384 / 2,336 symbols | `make pilot_40 pilot_256` |
 | frame lock with the pilot pair at positions N-1 and 0 after a restart | 368 symbols at period 40, 424 at period 47 | `make pilot_pair_wrap` |
-| slip correction, 90-degree steps, one on a pilot | every step in all four formats corrected within two pilot periods; DP-16-QAM keeps 4 bit errors before the first step | `make slips_formats` |
+| slip correction, 90-degree steps, one on a pilot | every step in all four formats corrected within two pilot periods; no bit error between lock and the first step in any format | `make slips_formats` |
 | DP-BPSK on an elliptical polarization state, frequency estimate on | floating-point BER 2.8e-4; the engine locks after 3,408 symbols with no bit error after lock | `make py_float_model bpsk_elliptical` |
 | format tests, every format and share, default, min and max builds | no bit error after lock on any context | `make formats_shares formats_shares_min formats_shares_max` |
 | reacquisition after format commits mid pilot frame, 4-slot context beside seven others | 2,464 (DP-QPSK to DP-16-QAM), 2,496 (to DP-BPSK) and 2,496 (to DP-8-QAM) symbols, no bit error after relock, the other seven bit-identical to a recorded pass | `make format_reconfig` |
@@ -140,7 +141,7 @@ inside the engine. The slack is the timing report's.
 | `pf_ingress` | +78 ps | `s_axis_tvalid_i` to `drop_count_o`, port to port | 7,560 | 4,839 |
 | `pf_ctx_store` | +51 ps | merge of the update into the stored taps | 91,085 | 21,948 |
 | `pf_ffe` | -85 ps | sample register to the product stage | 1,030,909 | 150,924 |
-| `pf_foe` | +48 ps | `v` register to the `w` products | 365,794 | 54,510 |
+| `pf_foe` | +18 ps | `v` register to the `w` products | 395,042 | 59,035 |
 | `pf_bps` | +67 ps | rotator phasor register to its product | 989,072 | 135,554 |
 | `pf_pilot` | +191 ps | hunt table write in stage 1 | 92,742 | 14,928 |
 | `pf_demap` | +65 ps | pilot mask to the LLR register | 85,275 | 12,217 |
@@ -164,7 +165,13 @@ min build:
 - `pf_rotate` with its default parameters, the frequency estimator's
   derotator (16 instances). The phase search's 16 derotators are the same
   module with a constant phasor offset of 0 to 7 (`OFFSET`).
-- `pf_cordic`, the frequency estimator's angle.
+- `pf_cordic`, the frequency estimator's angle, and the estimator's other
+  modules: `pf_foe_input` (input registers and last symbols),
+  `pf_foe_rings` (the DP-16-QAM ring flags of a block), `pf_foe_lane` (the
+  statistic terms of one symbol, eight in the estimator), `pf_foe_average`
+  (block statistic, average and mean) and `pf_foe_ramp` (frequency, phase
+  ramp and accumulator). `pf_foe` itself holds no logic: it only connects
+  these, its descriptor line, delay and derotators.
 - `pf_adapt_cma`, the CMA ring error of one adapted symbol (eight in the
   adaptation).
 - `pf_rotate_forward`, `pf_rotate` with `IN_W=15`, `OUT_W=12` and
@@ -208,13 +215,19 @@ proved equal to its RTL by `make equiv-PIECE`.
 | `pf_adapt_grad` | 29,921 | 4,088 | 50% | 108 / 769 | 45 / 49 | 0 | 0 |
 | `pf_adapt_bank` | 31,694 | 4,546 | 54% | 337 / 1,166 | 47 / 28 | 0 | 0 |
 | `pf_adapt_step` | 26,166 | 3,339 | 51% | 952 / 1,189 | 51 / 22 | 0 | 0 |
+| `pf_foe_input` | 4,780 | 634 | 56% | 738 / 1,090 | 20 / 29 | 0 | 0 |
+| `pf_foe_rings` | 9,286 | 1,294 | 48% | 324 / 892 | 47 / 19 | 0 | 0 |
+| `pf_foe_lane` | 6,924 | 935 | 48% | 436 / 942 | 60 / 40 | 0 | 0 |
+| `pf_foe_average` | 3,286 | 469 | 51% | 257 / 852 | 62 / 28 | 0 | 0 |
+| `pf_foe_ramp` | 1,922 | 293 | 51% | 431 / 938 | 55 / 23 | 0 | 0 |
 
 Every row is from `make pnr-PIECE` (run by `make pnr`), read by
 `make pnr-report`. `pf_pilot`, `pf_adapt_cma` and `pf_egress` were laid
-out again after the latest changes to their RTL, and the five adaptation
-pieces after the adaptation engine was split into them. The cells are those of the routed
-design without fill and tap cells, so they include the buffers of the clock
-tree and of timing repair. `pf_ctx_store` also holds 27 register file macros
+out again after the latest changes to their RTL, the five adaptation
+pieces after the adaptation engine was split into them, and the five
+frequency estimator pieces after `pf_foe` was split into them. The cells
+are those of the routed design without fill and tap cells, so they include
+the buffers of the clock tree and of timing repair. `pf_ctx_store` also holds 27 register file macros
 and `pf_foe_delay` nine. `make pnr` also prints each piece's synthesized
 size. The largest are 41,196 (`pf_bps_dist`), 25,413 (`pf_pilot`) and
 25,350 (`pf_ctx_store`). The flow's steps took at most 64 s per piece, in
@@ -226,28 +239,28 @@ loaded 8-core machine.
 | synthesis of the min build, ASAP7 slow corner | 698,486 cells, 110,102 um2, worst setup slack -188 ps (the adaptation's ring radii) | `make gate-synth` |
 | `share_4` on the synthesized min build, against the model | pass, 600 beats checked | `make gate-test` |
 | control outputs from an unknown start, synthesized min build | known in all 65 checks, in reset and over 64 cycles after it | `make reset-check` |
-| routed netlists proved equal to the RTL | 21 of 21 pieces | `make equiv` (within `make pnr`), and `make equiv-PIECE` for each piece laid out again |
+| routed netlists proved equal to the RTL | 26 of 26 pieces | `make equiv` (within `make pnr`), and `make equiv-PIECE` for each piece laid out again |
 
 ## Release status
 
 We do not call this block released. The checks below were run on the
 version in this repository, and the known issues that follow keep it from
-release: 425 MHz is not met in synthesis by every unit alone, DP-16-QAM in
-`slips_formats` and one DP-16-QAM channel of the channel ranges miss their
-targets, and part of the logic of three units has not been laid out.
+release: 425 MHz is not met in synthesis by every unit alone, one DP-16-QAM
+channel of the channel ranges misses its target, and part of the logic of
+three units has not been laid out.
 
 | check | state | target |
 |---|---|---|
 | lint, Verilator `-Wall` and slang, three builds and the macro build | passes | `make lint` |
-| unit and top-level tests | 81 passed, 0 failed; `slips_formats` runs as a known failure | `make test` |
+| unit and top-level tests | 81 passed, 0 failed, with `slips_formats` then a known failure; after the frequency estimate's change `slips_formats` and the tests of the estimator were run by name, not the whole target | `make test` |
 | synthesis lint (latches, loops, undriven and multiply driven nets) | passes | `make elab` |
 | line, branch and cover-point coverage, 72 of 73 tests | 96.5% / 93.9% / 96.4% (239 of 248 bins), target 90% met | `make coverage` |
 | formal proofs, min build | 4 of 4 properties proved (three by k-induction, one by PDR) | `make formal` |
 | planted faults, 30 rows | 29 killed, 1 waived as equivalent (m40), none survived | `make mutants` |
 | whole-engine synthesis at 425 MHz, default build | not met: -205 ps, 2,985,900 cells, 458,359 um2 | `make synth` |
 | each unit alone at 425 MHz, default build | 10 of 11 units meet, `pf_ffe` misses by 85 ps | `make synth-unit UNIT=...` |
-| layout of the min build's pieces, WC and BC | 21 of 21 pieces met, no DRC, nothing unrouted | `make pnr` |
-| routed netlists equal to their RTL | 21 of 21 pieces proved | `make equiv` (within `make pnr`) |
+| layout of the min build's pieces, WC and BC | 26 of 26 pieces met, no DRC, nothing unrouted | `make pnr`, and `make pnr-PIECE` for each piece laid out again |
+| routed netlists equal to their RTL | 26 of 26 pieces proved | `make equiv` (within `make pnr`), and `make equiv-PIECE` for each piece laid out again |
 | gate-level top-level test, synthesized min build | `share_4` passes | `make gate-test` |
 | control outputs from an unknown start, synthesized min build | all known | `make reset-check` |
 | review findings | every row names its test or run and its state | `doc/design_review.rst` |
@@ -272,13 +285,6 @@ targets, and part of the logic of three units has not been laid out.
 - The synthesis tool's own estimate and its timing report disagree by 100 to
   350 ps on the large units, and small changes of the RTL move a unit's
   slack by 50 to 100 ps. The figures above are from the timing report.
-- `slips_formats` stays a known failure: DP-16-QAM has 4 bit errors between
-  lock and the first step (symbols 1,332, 1,725, 1,883 and 2,093), bit-exact
-  against the model, and the floating-point model has 2. They come from the
-  noise of the fourth-power frequency estimate on a channel without
-  frequency offset, with the min build's 8 test phases, not from clipping at
-  the ADC. With the estimate off neither model has an error. Every step in
-  all four formats is corrected within two pilot periods.
 - `make channel-ranges` and `make channel-ranges-engine`: DP-16-QAM at 32
   slots with 50 ps DGD and 100 kHz SOP rotation does not acquire in either
   model or in the engine with `D = 96` blocks. Steps from `mu_cma` 7 to 9,
@@ -288,6 +294,10 @@ targets, and part of the logic of three units has not been laid out.
 - DP-8-QAM's frequency range is an eighth of a turn per symbol, because its
   estimate takes the fourth power of the inner pairs. The inner-pair bound
   assumes the FFE output level of the recommended `sym_level` of 128.
+- The DP-16-QAM frequency statistic keeps its pairs at their own amplitude,
+  so the outer-ring pairs carry it. Scaling every kept pair to one amplitude
+  made the floating-point model lose lock at the accuracy reference point,
+  because the inner points have the lowest SNR.
 - When the first blocks of a DP-BPSK generation carry another format, CMA
   can settle on a constant-modulus mixture of the two streams, which the
   decision-directed loop separates slowly (both models). `format_reconfig`
@@ -299,11 +309,12 @@ targets, and part of the logic of three units has not been laid out.
   registers), because one delay line across the block put unbuffered address
   nets on all 34 RAM macros.
 - Layout covers the min build only, and not all of it. Outside the pieces,
-  the frequency estimator's squaring, averages and angle steps, the phase
-  search's windows, unwrap and decisions, the FFE's descriptor line and
+  the phase search's windows, unwrap and decisions, the FFE's descriptor line and
   `pf_adapt`'s own logic (descriptor line, period count, mode, ring radii,
   error choice and update registers) have not been laid out, because they
-  sit in the units' own modules. `pf_bps_decide` has no clock, so it stays
+  sit in the units' own modules. The frequency estimator's descriptor line
+  (`pf_desc_line`, 31 stages) is not laid out either: alone, every stage of
+  it is a port, and its 3,995 pins do not fit the floorplan. `pf_bps_decide` has no clock, so it stays
   with its unit. No piece is timed in the engine's context, so paths
   between units are timed only against the 40% port budgets.
 - Only the phase search derotator with a phasor offset of 0 is laid out;
