@@ -120,7 +120,7 @@ Each figure names the target that measured it. Nothing else is claimed.
 | frame lock, DP-QPSK, pilot period 40 / 256 | 384 / 2,336 symbols | `make pilot_40 pilot_256` |
 | frame lock with the pilot pair at positions N-1 and 0 after a restart | 368 symbols at period 40, 424 at period 47 | `make pilot_pair_wrap` |
 | slip correction, 90-degree steps, one on a pilot | every step in all four formats corrected within two pilot periods; no bit error between lock and the first step in any format | `make slips_formats` |
-| DP-BPSK on an elliptical polarization state, frequency estimate on | floating-point BER 2.8e-4; the engine locks after 3,408 symbols with no bit error after lock | `make py_float_model bpsk_elliptical` |
+| DP-BPSK on an elliptical polarization state, frequency estimate on | floating-point BER 2.8e-4; the engine locks after 2,408 symbols with no bit error after lock | `make py_float_model bpsk_elliptical` |
 | format tests, every format and share, default, min and max builds | no bit error after lock on any context | `make formats_shares formats_shares_min formats_shares_max` |
 | reacquisition after format commits mid pilot frame, 4-slot context beside seven others | 2,464 (DP-QPSK to DP-16-QAM), 2,496 (to DP-BPSK) and 2,496 (to DP-8-QAM) symbols, no bit error after relock, the other seven bit-identical to a recorded pass | `make format_reconfig` |
 | commit lowering `foe_alpha` from 9 to 1 | relock after 384 symbols | `make foe_alpha_commit` |
@@ -141,7 +141,7 @@ inside the engine. The slack is the timing report's.
 | `pf_ingress` | +78 ps | `s_axis_tvalid_i` to `drop_count_o`, port to port | 7,560 | 4,839 |
 | `pf_ctx_store` | +51 ps | merge of the update into the stored taps | 91,085 | 21,948 |
 | `pf_ffe` | -85 ps | sample register to the product stage | 1,030,909 | 150,924 |
-| `pf_foe` | +18 ps | `v` register to the `w` products | 395,042 | 59,035 |
+| `pf_foe` | +26 ps | `v` register to the `w` products | 395,292 | 59,042 |
 | `pf_bps` | +67 ps | rotator phasor register to its product | 989,072 | 135,554 |
 | `pf_pilot` | +191 ps | hunt table write in stage 1 | 92,742 | 14,928 |
 | `pf_demap` | +65 ps | pilot mask to the LLR register | 85,275 | 12,217 |
