@@ -218,7 +218,7 @@ proved equal to its RTL by `make equiv-PIECE`.
 | `pf_foe_input` | 4,780 | 634 | 56% | 738 / 1,090 | 20 / 29 | 0 | 0 |
 | `pf_foe_rings` | 9,286 | 1,294 | 48% | 324 / 892 | 47 / 19 | 0 | 0 |
 | `pf_foe_lane` | 6,924 | 935 | 48% | 436 / 942 | 60 / 40 | 0 | 0 |
-| `pf_foe_average` | 3,286 | 469 | 51% | 257 / 852 | 62 / 28 | 0 | 0 |
+| `pf_foe_average` | 3,284 | 469 | 51% | 237 / 839 | 57 / 25 | 0 | 0 |
 | `pf_foe_ramp` | 1,922 | 293 | 51% | 431 / 938 | 55 / 23 | 0 | 0 |
 
 Every row is from `make pnr-PIECE` (run by `make pnr`), read by
