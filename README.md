@@ -114,7 +114,7 @@ Each figure names the target that measured it. Nothing else is claimed.
 | accuracy reference point: DP-16-QAM, 6.8 GBd (16 slots), 500 kHz linewidth, 50 ps DGD | Es/N0 14.2 dB, where the floating-point model gives BER 2.0e-2 | `make accuracy-model` |
 | BER over 1,110,048 bits after acquisition, floating-point / bit-exact model | 2.044e-2 / 2.040e-2 (-0.2%, bound 10%) | `make accuracy-model` |
 | output SNR, floating-point / bit-exact model | 13.22 dB / 13.28 dB (+0.06 dB, bound 0.2 dB) | `make accuracy-model` |
-| the engine on the same vectors, bit-exact against the model | 5,500 beats, no mismatch; lock at symbol 8,032; 29,543 bit errors in 1,301,760 bits counted from lock | `make accuracy` (`accuracy_16qam`) |
+| the engine on the same vectors, bit-exact against the model | 5,500 beats, no mismatch; lock at symbol 7,968; 29,945 bit errors in 1,302,256 bits counted from lock | `make accuracy` (`accuracy_16qam`) |
 | same point with the frequency estimate off | BER 1.959e-2 / 2.053e-2 (+4.8%), SNR 13.30 / 13.24 dB | `make accuracy-model-nofoe` |
 | channel ranges: DP-QPSK and DP-16-QAM, 10 and 50 ps DGD, 10 and 100 kHz SOP, 4 and 32 slots | 15 of 16 channels pass in both models, and 15 of 16 through the engine, bit-exact | `make channel-ranges`, `make channel-ranges-engine` |
 | frame lock, DP-QPSK, pilot period 40 / 256 | 384 / 2,336 symbols | `make pilot_40 pilot_256` |
