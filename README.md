@@ -227,8 +227,8 @@ out again after the latest changes to their RTL, the five adaptation
 pieces after the adaptation engine was split into them, and the five
 frequency estimator pieces after `pf_foe` was split into them. The cells
 are those of the routed design without fill and tap cells, so they include
-the buffers of the clock tree and of timing repair. `pf_ctx_store` also holds 27 register file macros
-and `pf_foe_delay` nine. `make pnr` also prints each piece's synthesized
+the buffers of the clock tree and of timing repair. `pf_ctx_store` also
+holds 27 register file macros and `pf_foe_delay` nine. `make pnr` also prints each piece's synthesized
 size. The largest are 41,196 (`pf_bps_dist`), 25,413 (`pf_pilot`) and
 25,350 (`pf_ctx_store`). The flow's steps took at most 64 s per piece, in
 under 1 GB, and 16 pieces took about 17 minutes, one at a time, on a
