@@ -294,10 +294,6 @@ three units has not been laid out.
 - DP-8-QAM's frequency range is an eighth of a turn per symbol, because its
   estimate takes the fourth power of the inner pairs. The inner-pair bound
   assumes the FFE output level of the recommended `sym_level` of 128.
-- The DP-16-QAM frequency statistic keeps its pairs at their own amplitude,
-  so the outer-ring pairs carry it. Scaling every kept pair to one amplitude
-  made the floating-point model lose lock at the accuracy reference point,
-  because the inner points have the lowest SNR.
 - When the first blocks of a DP-BPSK generation carry another format, CMA
   can settle on a constant-modulus mixture of the two streams, which the
   decision-directed loop separates slowly (both models). `format_reconfig`
