@@ -368,6 +368,24 @@ for every other lane. Two inner points at the recommended ``sym_level`` of
 128 give ``|v_o|^2 = 2^18``, and a pair with an outer point gives at least
 five times that.
 
+DP-16-QAM counts ``q_o`` only for a pair whose two points both sit on the
+inner or the outer ring, and adds 0 for every other lane. The ring of a
+symbol is taken from ``m = y.re^2 + y.im^2`` (exact) and ``L = sym_level``:
+inner for ``m < 6*L*L``, outer for ``m >= 14*L*L`` and middle otherwise.
+The pair of lane ``k`` is ``y_o[k]`` and ``y_o[k-1]``, and ``y_o[-1]`` is
+the context's last FFE output of the previous block (zero, so inner, for
+the restart block).
+
+The inner and outer points lie at odd multiples of 45 degrees, so every kept
+pair has ``v^4`` on the positive real axis and the statistic has no
+self-noise from the modulation. The pairs keep the format's shifts, so a
+pair of outer points weighs most. At the recommended ``sym_level`` of 128,
+two outer points give ``|q_o|`` = 205, an inner and an outer point 3, and
+two inner points 0. We tried scaling the outer ring to the inner one, so
+that every kept pair weighs the same, and at the accuracy reference point
+the floating-point model lost lock, because the inner points carry the
+lowest SNR.
+
 DP-BPSK squares the sum of both outputs' ``v`` at the same ``k``::
 
   V = sat(v_x + v_y, 12)                             component by component
@@ -376,7 +394,7 @@ DP-BPSK squares the sum of both outputs' ``v`` at the same ``k``::
 
 The shifts and the power depend on the format. DP-BPSK removes the
 modulation with the second power and the other formats with the fourth. The
-larger shifts keep the 16-QAM outer points from clipping at the recommended
+larger ``sv`` keeps the 16-QAM outer points from clipping at the recommended
 ``sym_level`` of 128.
 
 The inner points of the 4 by 2 grid form a QPSK ring, so an inner pair has
@@ -419,16 +437,26 @@ own, so the DP-BPSK statistic must not be formed per output.
    * - DP-16-QAM
      - 8
      - 11
-     - sum of ``q``
+     - sum of ``q`` of inner and outer ring pairs
      - ``a_b >>> 2``
 
 The average carries ``foe_alpha`` fraction bits, so a small statistic is
-neither lost nor biased by the shift::
+not lost. Its shift is rounded, in the loop and in the mean, so neither
+carries the half step that a floor would leave::
 
-  A_b = A_(b-1) - (A_(b-1) >>> foe_alpha) + S_b        component by component, 34 bits
-  M_b = A_b >>> foe_alpha
+  A_b = A_(b-1) - rnd(A_(b-1), foe_alpha) + S_b        component by component, 34 bits
+  M_b = rnd(A_b, s_b)
 
-with ``A`` zero before the restart block. The angle ``a_b`` of ``M_b`` is
+For DP-16-QAM ``s_b = min(foe_alpha, floor(log2(c_b)))`` with
+``c_b = min(b + 1, 2^15)``, where ``b`` counts the blocks from the restart
+block (0). For the other formats ``s_b = foe_alpha``. The DP-16-QAM
+statistic is carried by about a sixteenth of the lanes, so until
+``2^foe_alpha`` blocks are in the average, ``A >>> foe_alpha`` would be a
+small vector whose angle moves in steps of tens of 16-bit turns per symbol.
+The shift ``s_b`` keeps its ``M`` near the scale of one block's statistic
+from the restart block on. ``A`` is zero before the restart block.
+
+The angle ``a_b`` of ``M_b`` is
 found by the vectoring CORDIC below, and is 0 when both components of
 ``M_b`` are 0. The frequency ``f_b`` (16-bit turns per symbol) is taken from
 the angle as the table above gives, or is zero when ``foe_en`` is clear.
