@@ -9,7 +9,10 @@ case V1. Two later changes of the plan were read the same way before their
 RTL landed: the update delay of ``R = 3`` rounds with eight pending updates,
 which the longer pipeline of the 425 MHz units needs, and the egress choice
 from ready bits registered one cycle before. That reading found cases T1 to
-T6. Each finding below gives the
+T6. The carry-save FFE, the ring radii formed ahead of the adaptation, the
+DP-16-QAM ring statistic of the frequency estimator and the split of the unit
+tops into modules were read the same way before they landed, which found
+cases T7 to T13. Each finding below gives the
 failing case, its severity, what was changed, the test or run that now
 covers it and the state of that test or run in the last ``.ci/run`` or long
 run. "Not yet covered" means no test in ``make test`` exercises the case
@@ -250,4 +253,83 @@ yet, and the known-issues list in the README carries it.
        add no wait state.
      - ``apb_unmapped``, ``first_cycle_after_reset``, ``status_sticky``,
        ``format_registers``
+     - passes
+   * - T7
+     - A commit that doubles ``sym_level`` of a converged DP-16-QAM context
+       starts no generation, so the context stays in decision-directed or
+       radius-directed mode. Every symbol falls on the inner decision level,
+       and the gain settles near 0.8 of the new level, with about a quarter
+       of the bits wrong.
+     - high
+     - A change of ``sym_level`` is a restarting change, so the context
+       acquires again from CMA.
+     - ``sym_level_commit`` (the level doubled and restored, each relock
+       within 2^16 symbols with no bit error after it, a second context
+       checked against the model)
+     - passes
+   * - T8
+     - Ring radii held per context and updated at the commit would be used
+       by the blocks of the old configuration still in the pipeline (up to
+       59 blocks of an 8-group context), which form wrong updates.
+     - high
+     - The radii are formed from the block's own descriptor at the FFE
+       input (``pf_adapt_radii``) and travel with the block's lanes in the
+       adaptation's delay line. A simulation check compares them with the
+       descriptor on every block.
+     - ``unit_adapt`` (``sym_level`` changes without a restart on about one
+       block in 16, bit-exact), ``settings_sweep``, ``format_reconfig``,
+       ``sym_level_commit``
+     - passes
+   * - T9
+     - A context idle with pending updates while its generation wraps could
+       meet a stale head entry whose generation matches again.
+     - high as stated
+     - None needed. The first block after any new generation is a restart
+       block, which flushes the whole ring, and updates of another
+       generation are dropped on arrival (as in T3).
+     - ``ctx_store:proof``, ``unit_ctx_store``, ``generation_wrap``
+     - passes
+   * - T10
+     - A calendar that moved a context's groups when another context
+       commits would shorten the distance from block n to block n+D below
+       96 cycles.
+     - medium as stated
+     - None needed. A context's groups change only at its own commit or
+       drain, and a change of ``groups`` restarts it, so within a generation
+       its slots are fixed and block n+D is issued exactly ``32*R`` cycles
+       after block n.
+     - ``sched:proof`` (``groups_own_commit``, ``groups_kept``),
+       ``share_change_isolation``, ``share_4_28``
+     - passes
+   * - T11
+     - Soft resets acting at once, every other cycle, would put more than
+       three generations between a block's issue and its arrival at egress.
+     - medium as stated
+     - None needed. A soft reset is applied at a round start, like a
+       commit, and a commit and a soft reset in one round are one
+       generation.
+     - ``props_formats_soft_reset``, ``generation_wrap``,
+       ``egress_soft_reset_presented``
+     - passes
+   * - T12
+     - A path from logic behind one piece's last register into logic ahead
+       of the next piece's first register can take 60% of the period on
+       each side, and no layout of single pieces times the join.
+     - low
+     - Paths between pieces and units are timed in synthesis of the whole
+       engine (``make synth``, ``make gate-synth``), not after layout.
+     - ``make synth``, ``make gate-synth``; listed in the README's known
+       issues
+     - not covered after layout
+   * - T13
+     - Rounding the shift of the frequency average could leave a dead zone
+       in which a small constant statistic never moves the average.
+     - low as stated
+     - None needed. The average moves by ``S - rnd(A >>> foe_alpha)`` until
+       the two match, so for a constant statistic the mean equals it
+       exactly (``S = (200, 20)`` at ``foe_alpha = 6`` settles with the
+       mean at 20 in the imaginary part). A left-over of less than half a
+       step stays in the average without reaching the mean.
+     - ``pf_model_selftest`` (average and mean rounding), ``unit_foe``
+       (bit-exact against the model)
      - passes
