@@ -96,7 +96,7 @@ yet, and the known-issues list in the README carries it.
      - ``make accuracy-model`` (DP-16-QAM, 50 ps DGD, bit-exact model
        within the bounds of the floating-point model), ``formats_shares``,
        ``slips_formats``
-     - passes, except DP-16-QAM in ``slips_formats``, a known issue
+     - passes
    * - R7
      - A one-position pilot hunt takes more than 2^16 symbols below 1%
        pilot overhead.

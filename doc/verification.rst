@@ -256,8 +256,13 @@ bit-exact against the bit-exact model throughout.
   DP-8-QAM, leaves 68 errors at 71.6 RMS, because a sixteenth of the lanes
   carries it and the estimate still reaches 33 mrad per symbol. The inner,
   inner-corner and corner pairs together leave none at 71.6 RMS but 1 at
-  44.7 RMS. Neither went into the specification, and the test stays a
-  known failure.
+  44.7 RMS. Neither went into the specification. The estimate now keeps
+  only pairs of inner-ring and outer-ring points, rounds its average's
+  shift, and grows the mean's shift with the blocks averaged, as the
+  specification gives, and DP-16-QAM has no bit error before the first step
+  in either model or in the engine. The margin is small: in the bit-exact
+  model ``foe_alpha`` 9 or 10 gives no error, 11 gives one, and 12 or 13
+  give hundreds.
 - ``format_reconfig`` sent the old format for the first six blocks of the
   DP-BPSK generation, because the channel changed format only after the
   commit had been applied and read back. CMA with the DP-BPSK radius and step
