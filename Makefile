@@ -100,9 +100,13 @@ endif
 # Verilator only writes the model. Its makefile runs as a sub-make of this
 # one, so the compiles of every model share the job slots of one -j. The
 # compiler cache serves the files that a rebuild or a mutant leaves unchanged.
-# The model's own files compile without optimization. Each top-level test is
-# a C++ function of its own, so the test program spreads over many files.
-PF_OPT_FAST   ?= -O0
+# Each top-level test is a C++ function of its own, so the test program
+# spreads over many files. The model's fast path compiles at -O1, because at
+# -O0 every one of Verilator's small helpers stays a call: formats_shares_min
+# took 154 s of CPU time at -O0 and 8 s at -O1, and the min testbench build
+# 310 s of compile time at -O0 and 545 s at -O1. Its set-up code compiles
+# without optimization.
+PF_OPT_FAST   ?= -O1
 PF_OPT_SLOW   ?= -O0
 PF_OPT_GLOBAL ?= -O2
 PF_CCACHE     ?= $(shell command -v ccache)
