@@ -207,7 +207,7 @@ PF_KNOWN      := $(filter $(KNOWN_FAIL),$(PF_ALL_TESTS))
 PF_TEST_GOALS := $(patsubst sim:%,sim-%,$(PF_ALL_TESTS))
 
 # The longest runs start first, so that none of them is left to run alone at
-# the end. formats_shares_min took 154 s of CPU time at the min build, five
+# the end. formats_shares_min took 8 s of CPU time at the min build, five
 # times the next test of that build, and its default and max builds carry
 # more lanes and contexts.
 PF_FIRST_TESTS ?= formats_shares formats_shares_max formats_shares_min
