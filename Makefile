@@ -101,17 +101,21 @@ endif
 # one, so the compiles of every model share the job slots of one -j. The
 # compiler cache serves the files that a rebuild or a mutant leaves unchanged.
 # Each top-level test is a C++ function of its own, so the test program
-# spreads over many files. The model's fast path compiles at -O1, because at
-# -O0 every one of Verilator's small helpers stays a call: formats_shares_min
-# took 154 s of CPU time at -O0 and 8 s at -O1, and the min testbench build
-# 310 s of compile time at -O0 and 545 s at -O1. Its set-up code compiles
-# without optimization.
-PF_OPT_FAST   ?= -O1
+# spreads over many files. A model's fast path compiles at PF_OPT_FAST, or at
+# PF_OPT_FAST_<build> where a build sets its own, and its set-up code without
+# optimization. At -O0 every one of Verilator's small helpers stays a call:
+# formats_shares_min took 154 s of CPU time at -O0 and 8 s at -O1, and the
+# min testbench build 310 s of compile time at -O0 and 545 s at -O1. The
+# top-level builds therefore compile at -O1 (dv/tests.mk), and the unit benches,
+# whose tests run for less than a second at -O1, stay at -O0.
+PF_OPT_FAST   ?= -O0
 PF_OPT_SLOW   ?= -O0
 PF_OPT_GLOBAL ?= -O2
 PF_CCACHE     ?= $(shell command -v ccache)
-PF_CXX_MAKE_FLAGS = OPT_FAST=$(PF_OPT_FAST) OPT_SLOW=$(PF_OPT_SLOW) OPT_GLOBAL=$(PF_OPT_GLOBAL) \
+pf_opt_fast    = $(or $(PF_OPT_FAST_$(1)),$(PF_OPT_FAST))
+pf_cxx_make_flags = OPT_FAST=$(call pf_opt_fast,$(1)) OPT_SLOW=$(PF_OPT_SLOW) OPT_GLOBAL=$(PF_OPT_GLOBAL) \
   $(if $(PF_CCACHE),OBJCACHE=$(PF_CCACHE))
+PF_CXX_MAKE_FLAGS = $(call pf_cxx_make_flags,)
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 
 # Every model links the same Verilator runtime, compiled at OPT_GLOBAL with
@@ -144,8 +148,8 @@ PF_BUILD_VFLAGS_$(1) = $$(PF_VERILATOR_FLAGS) $(5) --top-module $(2) \
 
 $(BUILD_DIR)/$(1)/flags: FORCE
 	@mkdir -p $$(@D)
-	@echo '$$(PF_BUILD_VFLAGS_$(1)) $$(PF_OPT_FAST) $$(PF_OPT_SLOW) $$(PF_OPT_GLOBAL)' | cmp -s - $$@ \
-	  || echo '$$(PF_BUILD_VFLAGS_$(1)) $$(PF_OPT_FAST) $$(PF_OPT_SLOW) $$(PF_OPT_GLOBAL)' > $$@
+	@echo '$$(PF_BUILD_VFLAGS_$(1)) $$(call pf_cxx_make_flags,$(1))' | cmp -s - $$@ \
+	  || echo '$$(PF_BUILD_VFLAGS_$(1)) $$(call pf_cxx_make_flags,$(1))' > $$@
 
 $(BUILD_DIR)/$(1)/obj/V$(2)__verFiles.dat: $(BUILD_DIR)/$(1)/flags $(3) $(4) | $$(PF_RUNTIME)
 	@echo "[build] $(1)"
@@ -154,9 +158,9 @@ $(BUILD_DIR)/$(1)/obj/V$(2)__verFiles.dat: $(BUILD_DIR)/$(1)/flags $(3) $(4) | $
 	  time $(VERILATOR) $$(PF_BUILD_VFLAGS_$(1)) || exit 1; \
 	  TIMEFORMAT='[time] compile wall %R s, cpu %U s user %S s system'; \
 	  time $(MAKE) --no-print-directory $$(PF_SUBMAKE_JOBS) -C $(BUILD_DIR)/$(1)/obj -f V$(2).mk \
-	    $$(PF_CXX_MAKE_FLAGS) ) > $(BUILD_DIR)/$(1)/build.log 2>&1 \
+	    $$(call pf_cxx_make_flags,$(1)) ) > $(BUILD_DIR)/$(1)/build.log 2>&1 \
 	  || { rm -f $$@; tail -n 40 $(BUILD_DIR)/$(1)/build.log; echo "[build] $(1) FAILED"; exit 1; }
-	@grep -h '^\[time\]' $(BUILD_DIR)/$(1)/build.log > $(BUILD_DIR)/$(1)/time.txt
+	@grep -h '^\[time\]' $(BUILD_DIR)/$(1)/build.log > $(BUILD_DIR)/$(1)/build-time.txt
 	@deps="$$$$(sed -e 's/^[^:]*://' $(BUILD_DIR)/$(1)/obj/V$(2)__ver.d | tr '\\\n' '  ')"; \
 	  { echo "$$@: $$$$deps"; echo "$$$$deps:"; } > $(BUILD_DIR)/$(1)/deps.mk
 	@touch $$@
@@ -235,12 +239,12 @@ test:
 	[ $$failed -eq 0 ]
 
 # TIMES
-# Each build writes its Verilator and C++ compile times to build/BUILD/time.txt
-# and each test its run time to build/NAME/time.txt, wall and CPU. "make times"
-# lists them, longest wall time first.
+# Each build writes its Verilator and C++ compile times to
+# build/BUILD/build-time.txt and each test its run time to build/NAME/time.txt,
+# wall and CPU. "make times" lists them, longest wall time first.
 .PHONY: times
 times:
-	@for file in $(wildcard $(BUILD_DIR)/*/time.txt); do \
+	@for file in $(wildcard $(BUILD_DIR)/*/build-time.txt $(BUILD_DIR)/*/time.txt); do \
 	  sed -e "s|^\[time\]|$$(basename $$(dirname $$file))|" $$file; \
 	done | sort -t' ' -k4 -g -r
 

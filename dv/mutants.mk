@@ -30,7 +30,7 @@ mutant-$(1): $(PF_TEST_PREREQ_$(2)) | $(BUILD_DIR)/$(PF_TEST_BUILD_$(2))/obj/V$(
 	test -f $$$$dir/result && { echo "[mutant] $(1) $(2): $$$$(cat $$$$dir/result)"; exit 0; }; \
 	result=build-error; \
 	if (cd $$$$dir && mkdir -p $(call pf_mutant_model,$(2)) && $(VERILATOR) $$(subst $(BUILD_DIR)/$(PF_TEST_BUILD_$(2))/obj,$(call pf_mutant_model,$(2)),$$(PF_TEST_VFLAGS_$(2))) \
-	      && $(MAKE) --no-print-directory -C $(call pf_mutant_model,$(2)) -f V$(PF_TEST_TOP_$(2)).mk $$(PF_CXX_MAKE_FLAGS)) \
+	      && $(MAKE) --no-print-directory -C $(call pf_mutant_model,$(2)) -f V$(PF_TEST_TOP_$(2)).mk $$(call pf_cxx_make_flags,$(PF_TEST_BUILD_$(2)))) \
 	    > $$$$dir/build.log 2>&1; then \
 	  status=0; timeout $(MUTANT_TIMEOUT) $$$$model $$(PF_RUN_FLAGS) +verilator+coverage+file+$$$$dir/coverage.dat \
 	    $(PF_TEST_ARGS_$(2)) > $$$$dir/run.log 2>&1 || status=$$$$?; \

@@ -22,6 +22,10 @@ PF_TB_LIST    := dv/tb/pf_tb.f dv/formal/pf_checks.f
 PF_TB_MODEL   := $(filter-out %selftest.cpp,$(wildcard dv/model/*.cpp))
 PF_TB_CHANNEL := python3 dv/py/pf_channel.py
 
+# The top-level tests run long enough to pay for an optimized fast path.
+PF_TB_OPT_FAST ?= -O1
+$(foreach list,default min max ctx6,$(eval PF_OPT_FAST_tb_pf_build_$(list) := $(PF_TB_OPT_FAST)))
+
 # NAME, TEST, BUILD_LIST[, PLUSARGS[, PREREQUISITES]]: one compiled testbench per build list
 define pf_tb_test
 $(eval $(call pf_verilator_test,$(1),pf_tb,$(3) $(PF_TB_LIST),$(PF_TB_MODEL),+test=$(2) +name=$(1) $(4),,$(5),tb_$(basename $(notdir $(3)))))
