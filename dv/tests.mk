@@ -200,10 +200,20 @@ endef
 $(foreach f,qpsk 16qam,$(foreach g,1 8,$(foreach d,10 50,$(foreach r,10000 100000,\
   $(eval $(call pf_range_run,$(f),$(g),$(d),$(r)))))))
 
+# A run passes only if its context locks within PF_RANGE_LOCK_LIMIT symbols of
+# its restart, as the testbench counts them (the end of the first locked block).
+PF_RANGE_LOCK_LIMIT := 65536
+
 .PHONY: channel-ranges-engine
 channel-ranges-engine:
-	+@status=0; $(MAKE) --no-print-directory -k $(PF_RANGE_RUNS) || status=1; \
+	+@$(MAKE) --no-print-directory -k $(PF_RANGE_RUNS); \
 	for r in $(PF_RANGE_RUNS); do \
-	  printf '%s %s ' $$r "$$(cat $(BUILD_DIR)/$$r/result 2>/dev/null || echo FAIL)"; \
-	  grep -h 'bit errors in' $(BUILD_DIR)/$$r/run.log 2>/dev/null | sed 's/^pf_tb: [^ ]* //' || echo; \
-	done | tee $(BUILD_DIR)/channel-ranges-engine.txt; exit $$status
+	  verdict=$$(cat $(BUILD_DIR)/$$r/result 2>/dev/null || echo FAIL); \
+	  lock=$$(sed -n 's/.* lock at symbol \([0-9][0-9]*\),.*/\1/p' $(BUILD_DIR)/$$r/run.log 2>/dev/null | tail -n 1); \
+	  if [ -z "$$lock" ]; then verdict=FAIL; lock=never; \
+	  elif [ "$$lock" -gt $(PF_RANGE_LOCK_LIMIT) ]; then verdict=FAIL; fi; \
+	  errors=$$(sed -n 's/.* \([0-9][0-9]* bit errors in [0-9][0-9]* bits after lock\)$$/\1/p' \
+	    $(BUILD_DIR)/$$r/run.log 2>/dev/null | tail -n 1); \
+	  printf '%s %s lock at %s, %s\n' $$r $$verdict $$lock "$${errors:-no count}"; \
+	done | tee $(BUILD_DIR)/channel-ranges-engine.txt; \
+	! grep -q ' FAIL ' $(BUILD_DIR)/channel-ranges-engine.txt

@@ -94,6 +94,14 @@ def measure(symbols, removed, locked, hard, capture, settings, warmup):
             "unlocked_lanes": unlocked}
 
 
+def lock_symbol(locked, syms):
+    """Symbols up to the end of the first block that ends in lock, as the testbench counts them."""
+    ends = locked.reshape(-1, syms)[:, -1]
+    if not ends.any():
+        return None
+    return int(np.argmax(ends) + 1) * syms
+
+
 def run_float(capture, settings, blocks):
     receiver = model.Receiver(settings)
     samples = capture.adc_i + 1j * capture.adc_q.astype(float)
@@ -161,6 +169,11 @@ def main(argv=None):
     float_result = measure(*float_out[:4], capture, settings, warmup)
     fixed_result = measure(*fixed_out[:4], capture, settings, warmup)
     float_losses = sum(1 for kind, lane in float_out[4] if kind == "lost" and lane >= warmup * settings.syms)
+    for out, result in ((float_out, float_result), (fixed_out, fixed_result)):
+        result["lock_symbol"] = lock_symbol(out[2], settings.syms)
+        if result["lock_symbol"] is not None:
+            after = measure(*out[:4], capture, settings, result["lock_symbol"] // settings.syms)
+            result["after_lock"] = {"errors": after["errors"], "bits": after["bits"]}
 
     # REPORT
     print(f"{label}{args.format}, {4 * args.groups} slots of {args.syms_per_block} "
@@ -173,6 +186,7 @@ def main(argv=None):
               f"output SNR {result['snr_db']:.2f} dB, gain {result['gain']:.3f}, "
               f"slipped {100 * result['slipped']:.2f} %, unlocked lanes {result['unlocked_lanes']}, "
               f"data lanes removed {result['lost_lanes']}")
+    print(f"{label}lock at symbol: float {float_result['lock_symbol']}, fixed {fixed_result['lock_symbol']}")
     kinds = [kind for kind, _ in float_out[4]]
     counts = fixed_out[4]
     print(f"{label}events float: acquired {kinds.count('acquired')} lost {kinds.count('lost')} slips "

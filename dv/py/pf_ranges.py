@@ -11,6 +11,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import pf_accuracy  # noqa: E402
 
 CLOCK_HZ = 425e6
+LOCK_LIMIT = 1 << 16  # symbols of the context from its restart
 CHANNEL = "--pilot-period 64 --linewidth-hz 1e5 --freq-offset-hz 5e6 --blocks 4000 --seed 1"
 FORMATS = {
     # format: (generator options, SNR with errors to compare, SNR with margin)
@@ -47,6 +48,16 @@ def options(fmt, groups, dgd, sop, snr):
     return channel, f"--groups {groups} {RECEIVER[fmt, groups]}"
 
 
+def lock_text(symbol):
+    return "never" if symbol is None else str(symbol)
+
+
+def ber_text(after):
+    if not after or not after["bits"]:
+        return "-"
+    return f"{after['errors'] / after['bits']:.2e}"
+
+
 def run(name, argv, folder):
     log = os.path.join(folder, name + ".log")
     with open(log, "w") as f, contextlib.redirect_stdout(f):
@@ -75,7 +86,7 @@ def main(argv=None):
     failed = []
     for fmt, groups, dgd, sop in cases():
         case = f"{fmt}-g{groups}-dgd{dgd}-sop{sop / 1e3:g}k"
-        verdicts, locks, figures = {}, {}, {}
+        verdicts, locks, figures, lock_at, after = {}, {}, {}, {}, {}
         for kind, snr in (("compare", FORMATS[fmt][1]), ("margin", FORMATS[fmt][2])):
             name = f"{case}-{kind}"
             channel, receiver = options(fmt, groups, dgd, sop, snr)
@@ -86,29 +97,42 @@ def main(argv=None):
             seconds = time.time() - started
             if result is None:
                 verdicts[kind] = locks[kind] = False
+                lock_at[kind] = {"float": None, "fixed": None}
                 figures[kind] = f"{snr:g} dB: no result, see {log}"
                 print(f"{name}: fail {figures[kind]}")
                 continue
             fl, fx = result["float"], result["fixed"]
-            locks[kind] = not any("lock" in failure for failure in result["failures"])
+            lock_at[kind] = {model: result[model].get("lock_symbol") for model in ("float", "fixed")}
+            after[kind] = {model: result[model].get("after_lock") for model in ("float", "fixed")}
+            in_time = all(at is not None and at <= LOCK_LIMIT for at in lock_at[kind].values())
+            locks[kind] = in_time and not any("lock" in failure for failure in result["failures"])
             verdicts[kind] = status == 0
             figures[kind] = (f"{snr:g} dB: float {fl['errors']}/{fl['bits']} {fl['snr_db']:.2f} dB, "
                              f"fixed {fx['errors']}/{fx['bits']} {fx['snr_db']:.2f} dB, "
-                             f"{'locked' if locks[kind] else 'lock lost'}, {seconds:.0f} s")
+                             f"lock at {lock_text(lock_at[kind]['float'])}/{lock_text(lock_at[kind]['fixed'])}, "
+                             f"{'locked' if locks[kind] else 'late or lost'}, {seconds:.0f} s")
             print(f"{name}: {'pass' if verdicts[kind] else 'fail'} {figures[kind]}")
             print(f"  channel options: {channel}")
             print(f"  receiver options: {receiver}")
-        # Lock must hold in both runs, and the BER must agree in at least one.
+        # Lock must come within the limit and hold in both runs, and the BER must agree in at least one.
         passed = all(locks.values()) and any(verdicts.values())
-        rows.append({"case": case, "passed": passed, "verdicts": verdicts, "locked": locks, "figures": figures})
+        rows.append({"case": case, "passed": passed, "verdicts": verdicts, "locked": locks, "lock_symbol": lock_at,
+                     "after_lock": after, "figures": figures})
         if not passed:
             failed.append(case)
 
     with open(os.path.join(args.out, "summary.json"), "w") as f:
         json.dump(rows, f, indent=2)
         f.write("\n")
+    print(f"lock symbol (float/fixed, limit {LOCK_LIMIT}) and BER after lock, floating-point / bit-exact model")
     for row in rows:
-        print(f"{row['case']:24s} {'PASS' if row['passed'] else 'FAIL'}  " + " | ".join(row["figures"].values()))
+        cells = []
+        for kind in ("compare", "margin"):
+            at = row["lock_symbol"].get(kind, {})
+            ber = row["after_lock"].get(kind, {})
+            cells.append(f"{kind} {lock_text(at.get('float'))}/{lock_text(at.get('fixed'))} "
+                         f"{ber_text(ber.get('float'))}/{ber_text(ber.get('fixed'))}")
+        print(f"{row['case']:24s} {'PASS' if row['passed'] else 'FAIL'}  " + " | ".join(cells))
     print(f"{len(rows) - len(failed)} of {len(rows)} cases passed in {time.time() - begin:.0f} s")
     if failed:
         print("FAIL: " + " ".join(failed))
