@@ -40,7 +40,7 @@ Units
      - CMA, radius-directed and decision-directed errors, gradient
        accumulation, updates
      - accumulators, period count, mode
-   * - ``pf_foe``
+   * - ``pf_foe`` and its modules
      - second- or fourth-power frequency estimate, CORDIC, phase ramp
      - average, phase accumulator, last symbol
    * - ``pf_bps``
@@ -199,17 +199,21 @@ saturates it.
        read and write of the context's last symbols
    * - 1
      - three products per lane for ``y * conj(e)``, each cut into three
-       pieces of its 13-bit factor
+       pieces of its 13-bit factor; the squares of every symbol's
+       components and of the context's last symbol; ``L^2``
    * - 2
-     - ``v``: sum of the pieces, rounding and saturation
+     - ``v``: sum of the pieces, rounding and saturation; ``|y|^2`` of every
+       symbol; the ring bounds ``6 L^2`` and ``14 L^2``
    * - 3
-     - square products of ``v``; ``v`` delayed
+     - square products of ``v``; ``v`` delayed; the ring flag of every
+       symbol (inner or outer)
    * - 4
      - ``w``: rounding and saturation, or for DP-BPSK ``sat(v_x + v_y)`` in
        the first polarization and zero in the second; the outer-pair flag
-       from ``|v|^2``
+       from ``|v|^2``; the ring-pair flag
    * - 5
-     - square products of ``w``, or zero for a DP-8-QAM outer pair
+     - square products of ``w``, or zero for a DP-8-QAM outer pair and a
+       DP-16-QAM pair with a middle-ring point
    * - 6
      - ``q``: rounding and saturation
    * - 7
@@ -220,8 +224,8 @@ saturates it.
    * - 9
      - average loop, written back to the context's state
    * - 10
-     - mean (the average shifted down by ``foe_alpha``), its zero flag, and
-       the CORDIC's pre-rotation signs and folded operands
+     - mean (the average shifted down by ``foe_alpha`` and rounded), its
+       zero flag, and the CORDIC's pre-rotation signs and folded operands
    * - 11 to 24
      - CORDIC, one iteration per stage
    * - 25
@@ -248,6 +252,9 @@ read register takes that block's sum instead. The average keeps
 ``foe_alpha`` fraction bits on 34 bits, and its loop holds the shift, one
 carry-save row and a carry-select add. The shift takes two levels of one-hot
 selects (``foe_alpha`` modulo 4 and divided by 4) from their own registers.
+Its rounding bit (bit ``foe_alpha - 1``, from a third one-hot register)
+enters as the carry-in of the carry-save row, in place of the constant 1 of
+the negation, so rounding adds no adder to the loop.
 A zero mean forces the angle to 0 through a flag that travels beside the
 CORDIC stages.
 
@@ -260,6 +267,48 @@ one iteration.
 The phase ramp and the per-context phase accumulator follow, and the
 derotation reads the FFE outputs from a RAM delay line, so the estimate of a
 block is applied to that same block.
+
+The estimator is split into modules of its own, so that each can be
+synthesized and laid out alone at the min build. ``pf_foe`` holds no logic
+of its own: it connects the instances below, the descriptor line
+(``pf_desc_line``), the symbol delay (``pf_delay_ram``) and the ``2P``
+derotators (``pf_rotate``), and selects the fields and stages of the
+descriptor that each instance reads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Instances
+     - Stages
+     - Work
+   * - ``pf_foe_input``
+     - 1
+     - 0
+     - input registers with the factor sums, the context's last symbols
+   * - ``pf_foe_rings``
+     - 1
+     - 1 to 3
+     - ``|y|^2``, ring bounds and ring flags of the ``P + 1`` symbols of
+       each polarization
+   * - ``pf_foe_lane``
+     - ``P``, one per symbol
+     - 1 to 6
+     - ``v``, ``w`` and ``q`` of both polarizations, the DP-8-QAM and
+       DP-16-QAM pair masks
+   * - ``pf_foe_average``
+     - 1
+     - 7 to 10
+     - partial sums, block statistic, average loop, rounded mean and its
+       zero flag line
+   * - ``pf_cordic``
+     - 1
+     - 10 to 24
+     - angle of the mean
+   * - ``pf_foe_ramp``
+     - 1
+     - 25 to 30
+     - frequency, phase ramp, phase accumulator and the lane phases' line
 
 Every format-dependent choice is made from the descriptor of the stage that
 uses it (``desc.cfg.format``):
@@ -275,7 +324,7 @@ uses it (``desc.cfg.format``):
    * - ``v`` rounding shift
      - 6
      - 6
-     - 8
+     - 6
      - 8
    * - ``w`` and ``q`` rounding shift
      - 9
@@ -285,12 +334,12 @@ uses it (``desc.cfg.format``):
    * - summed value
      - ``W`` of ``v_x + v_y``
      - ``q``
-     - ``w``
-     - ``q``
+     - ``q`` of inner pairs
+     - ``q`` of inner and outer ring pairs
    * - frequency from the angle
      - ``a >>> 1``
      - ``a >>> 2``
-     - ``a >>> 1``
+     - ``a >>> 2``
      - ``a >>> 2``
 
 Phase search
