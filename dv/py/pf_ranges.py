@@ -22,14 +22,13 @@ FORMATS = {
 # 4 blocks, with both steps two lower and four times the CMA periods, so that
 # the taps follow 100 kHz SOP rotation. On eight groups DP-16-QAM takes a CMA
 # step one lower than on one group, because the 96-block delay makes 7
-# unstable. The frequency estimate stays off for DP-16-QAM, because its
-# average is biased by the floor of the shift at the recommended level. The
-# engine runs of dv/tests.mk use the same settings.
+# unstable. Every run uses the frequency estimate. The engine runs of
+# dv/tests.mk use the same settings.
 RECEIVER = {
     ("qpsk", 1): "--upd-log2 2 --mu-cma 2 --mu-dd 1 --cma-periods 256",
     ("qpsk", 8): "--upd-log2 4 --mu-cma 4 --mu-dd 3 --cma-periods 64",
-    ("16qam", 1): "--upd-log2 2 --mu-cma 5 --mu-dd 2 --cma-periods 256 --no-foe",
-    ("16qam", 8): "--upd-log2 4 --mu-cma 8 --mu-dd 4 --cma-periods 64 --no-foe",
+    ("16qam", 1): "--upd-log2 2 --mu-cma 5 --mu-dd 2 --cma-periods 256",
+    ("16qam", 8): "--upd-log2 4 --mu-cma 8 --mu-dd 4 --cma-periods 64",
 }
 
 
