@@ -83,7 +83,7 @@ yet, and the known-issues list in the README carries it.
        ``reacquire_budget``, ``update_delay_corner``; ``make channel-ranges``
        runs 100 kHz SOP rotation on 4 and 32 slots in the bit-exact and
        floating-point models (DP-16-QAM at 100 kHz fails, see the README)
-     - passes, except DP-16-QAM at 32 slots with 50 ps DGD and 100 kHz SOP in ``make channel-ranges``, a known issue
+     - passes, except DP-16-QAM at 100 kHz SOP in ``make channel-ranges`` (32 slots with 50 ps DGD, and with the frequency estimate on also 4 slots and 32 slots with 10 ps), a known issue
    * - R6
      - CMA leaves an arbitrary phase between the outputs, and one common
        phase search leaves 16-QAM decisions 22.5 degrees off.
@@ -232,7 +232,7 @@ yet, and the known-issues list in the README carries it.
        models at ``D = 12*groups``.
      - ``reacquire_budget``, ``format_reconfig``, ``update_delay_corner``;
        ``make channel-ranges`` (DP-16-QAM at 32 slots is a known issue)
-     - passes, except DP-16-QAM at 32 slots with 50 ps DGD and 100 kHz SOP in ``make channel-ranges``, a known issue
+     - passes, except DP-16-QAM at 100 kHz SOP in ``make channel-ranges`` (32 slots with 50 ps DGD, and with the frequency estimate on also 4 slots and 32 slots with 10 ps), a known issue
    * - T5
      - A presented beat whose ready bit falls after the selection does not
        transfer. If no other context qualifies in the next cycle, TVALID

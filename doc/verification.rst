@@ -412,8 +412,11 @@ These runs are not part of ``make test`` and are run by name.
   share listed in ``dv/py/pf_ranges.py``.
 - ``make channel-ranges-engine``: the higher-SNR run of each of those 16
   channels through ``vector_run`` on the default build, bit-exact against the
-  model, with the lock and bit errors of each in
+  model, with the lock symbol and bit errors of each in
   ``build/channel-ranges-engine.txt``.
+- Both channel-range targets print each run's lock symbol, counted to the end
+  of the first block that ends in lock, and fail a channel that never locks
+  or locks after 65,536 of its symbols.
 
 Adaptation misses and their causes
 ----------------------------------
@@ -470,11 +473,26 @@ case below was worked in the two models and then confirmed in the engine.
        specification). DP-QPSK takes the same rule.
    * - ``channel-ranges``: DP-16-QAM at 32 slots, 50 ps DGD and 100 kHz SOP
        rotation
-     - With ``D`` = 64 the bit-exact model lost lock where the
-       floating-point one held. With ``D`` = 96 neither model acquires:
-       ``mu_cma`` = 7 makes the floating-point CMA loop oscillate, and 8 or
-       9, with update periods of 16, 32 or 64 blocks and CMA times of 16 to
-       128 periods, leaves the DP-16-QAM CMA unconverged against the turning
-       50 ps DGD.
-     - Not fixed. The other 15 channels pass with the settings of
-       ``dv/py/pf_ranges.py``.
+     - The update delay, and on top of it the saturation of the CMA error in
+       the bit-exact model. We ran both models on the 20 and 24 dB vectors with
+       the delay forced to 1, 64 and 96 blocks (a model build outside the make
+       targets), with and without the frequency estimate. With a delay of one
+       block, ``mu_cma`` 5 to 7 at update periods of 4, 8 and 16 blocks locks
+       in both models. ``mu_cma`` 8 is too slow to lock even there. At 64
+       blocks ``mu_cma`` 5 and 6 make the floating-point CMA diverge and only 7
+       locks it, while the bit-exact model at 7 and a 16-block period loses
+       lock. At 96 blocks, with the legal period of 16 blocks, ``mu_cma`` 5 to
+       7 diverge or lose lock, and ``mu_cma`` 7 or 8 with ``mu_dd`` 3 to 5 and
+       32 to 256 CMA periods gives no lock in the floating-point model beyond a
+       pilot lock inside the CMA time at an output SNR of 4 dB. A step between
+       the powers of two (1.5 times ``2^-8`` for CMA and ``2^-4`` for
+       decisions) locks the floating-point model at 96 blocks, but not the
+       bit-exact one. At ``L`` = 20 the CMA error of the outer 16-QAM ring
+       reaches its 12-bit limit once the FFE gain is about 1.03, and from then
+       on the bit-exact CMA leaves the floating-point path during acquisition.
+       With the CMA error kept to 16 bits the bit-exact model follows the
+       floating-point model block for block, and both lock within 34,000
+       symbols at 20 and 24 dB with the estimate on.
+     - Not fixed. The step mantissa and the wider CMA error change the
+       specification, both models and the adaptation RTL together, and the
+       delay itself is left for a review of the loop timing.

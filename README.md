@@ -115,7 +115,7 @@ Each figure names the target that measured it. Nothing else is claimed.
 | output SNR, floating-point / bit-exact model | 13.28 dB / 13.27 dB (-0.01 dB, bound 0.2 dB) | `make accuracy-model` |
 | the engine on the same vectors, bit-exact against the model | 5,500 beats, no mismatch; lock at symbol 8,032; 29,543 bit errors in 1,301,760 bits counted from lock | `make accuracy` (`accuracy_16qam`) |
 | same point with the frequency estimate off | BER 1.959e-2 / 2.053e-2 (+4.8%), SNR 13.30 / 13.24 dB | `make accuracy-model-nofoe` |
-| channel ranges: DP-QPSK and DP-16-QAM, 10 and 50 ps DGD, 10 and 100 kHz SOP, 4 and 32 slots | 15 of 16 channels pass in both models, and 15 of 16 through the engine, bit-exact | `make channel-ranges`, `make channel-ranges-engine` |
+| channel ranges: DP-QPSK and DP-16-QAM, 10 and 50 ps DGD, 10 and 100 kHz SOP, 4 and 32 slots, frequency estimate on | 12 of 16 channels lock within 65,536 symbols and pass in both models (lock symbols and BERs in `dv/py/README.rst`); the engine runs were not completed | `make channel-ranges` |
 | frame lock, DP-QPSK, pilot period 40 / 256 | 384 / 2,336 symbols | `make pilot_40 pilot_256` |
 | frame lock with the pilot pair at positions N-1 and 0 after a restart | 368 symbols at period 40, 424 at period 47 | `make pilot_pair_wrap` |
 | slip correction, 90-degree steps, one on a pilot | every step in all four formats corrected within two pilot periods; DP-16-QAM keeps 4 bit errors before the first step | `make slips_formats` |
@@ -233,7 +233,7 @@ loaded 8-core machine.
 We do not call this block released. The checks below were run on the
 version in this repository, and the known issues that follow keep it from
 release: 425 MHz is not met in synthesis by every unit alone, DP-16-QAM in
-`slips_formats` and one DP-16-QAM channel of the channel ranges miss their
+`slips_formats` and four DP-16-QAM channels of the channel ranges miss their
 targets, and part of the logic of three units has not been laid out.
 
 | check | state | target |
@@ -280,10 +280,23 @@ targets, and part of the logic of three units has not been laid out.
   the ADC. With the estimate off neither model has an error. Every step in
   all four formats is corrected within two pilot periods.
 - `make channel-ranges` and `make channel-ranges-engine`: DP-16-QAM at 32
-  slots with 50 ps DGD and 100 kHz SOP rotation does not acquire in either
-  model or in the engine with `D = 96` blocks. Steps from `mu_cma` 7 to 9,
-  update periods of 16 to 64 blocks, CMA times of 16 to 128 periods and
-  radius-directed mode were tried.
+  slots with 50 ps DGD and 100 kHz SOP rotation does not lock in either
+  model, with the frequency estimate on or off. Runs of both models with the
+  update delay forced to 1, 64 and 96 blocks (outside the make targets) put
+  the cause in the delay. With a one-block delay the channel locks in both
+  models. At `D` = 96, with the legal update period of 16 blocks, no
+  power-of-two step gives a usable lock in either model. A step
+  of 1.5 times a power of two together with a CMA error of 16 bits in place
+  of 12 lets both models lock within 34,000 symbols at `D` = 96. Neither is
+  in the specification or the RTL. The 12-bit CMA error saturates on the
+  outer 16-QAM ring at FFE gains above about 1.03, which is why the
+  bit-exact model lost lock at `D` = 64 where the floating-point one held.
+  The figures are in the verification plan under adaptation misses.
+- `make channel-ranges`: with the frequency estimate on, DP-16-QAM at 100
+  kHz SOP rotation also fails on 4 slots at 10 and 50 ps and on 32 slots at
+  10 ps. These three passed with the estimate off. The DP-16-QAM estimate
+  reads 2 to 16 times the 5 MHz offset of these vectors after acquisition,
+  and the bit-exact model never locks on 4 slots.
 - The 4-bit LLR code is not measured against the accuracy bound.
 - DP-8-QAM's frequency range is an eighth of a turn per symbol, because its
   estimate takes the fourth power of the inner pairs. The inner-pair bound
