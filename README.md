@@ -115,7 +115,7 @@ Each figure names the target that measured it. Nothing else is claimed.
 | output SNR, floating-point / bit-exact model | 13.28 dB / 13.27 dB (-0.01 dB, bound 0.2 dB) | `make accuracy-model` |
 | the engine on the same vectors, bit-exact against the model | 5,500 beats, no mismatch; lock at symbol 8,032; 29,543 bit errors in 1,301,760 bits counted from lock | `make accuracy` (`accuracy_16qam`) |
 | same point with the frequency estimate off | BER 1.959e-2 / 2.053e-2 (+4.8%), SNR 13.30 / 13.24 dB | `make accuracy-model-nofoe` |
-| channel ranges: DP-QPSK and DP-16-QAM, 10 and 50 ps DGD, 10 and 100 kHz SOP, 4 and 32 slots, frequency estimate on | 12 of 16 channels lock within 65,536 symbols and pass in both models (lock symbols and BERs in `dv/py/README.rst`); the engine runs were not completed | `make channel-ranges` |
+| channel ranges: DP-QPSK and DP-16-QAM, 10 and 50 ps DGD, 10 and 100 kHz SOP, 4 and 32 slots, frequency estimate on | 12 of 16 channels lock within 65,536 symbols and pass in both models (lock symbols and BERs in `dv/py/README.rst`); 13 of 16 lock within 65,536 symbols through the engine, bit-exact, and the three DP-16-QAM channels on 4 slots at 100 kHz and on 32 slots at 50 ps and 100 kHz never lock | `make channel-ranges`, `make channel-ranges-engine` |
 | frame lock, DP-QPSK, pilot period 40 / 256 | 384 / 2,336 symbols | `make pilot_40 pilot_256` |
 | frame lock with the pilot pair at positions N-1 and 0 after a restart | 368 symbols at period 40, 424 at period 47 | `make pilot_pair_wrap` |
 | slip correction, 90-degree steps, one on a pilot | every step in all four formats corrected within two pilot periods; DP-16-QAM keeps 4 bit errors before the first step | `make slips_formats` |
