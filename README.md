@@ -119,7 +119,7 @@ Each figure names the target that measured it. Nothing else is claimed.
 | output SNR, floating-point / bit-exact model | 13.22 dB / 13.28 dB (+0.06 dB, bound 0.2 dB) | `make accuracy-model` |
 | the engine on the same vectors, bit-exact against the model | 5,500 beats, no mismatch; lock at symbol 7,968; 29,945 bit errors in 1,302,256 bits counted from lock | `make accuracy` (`accuracy_16qam`) |
 | same point with the frequency estimate off | BER 1.959e-2 / 2.053e-2 (+4.8%), SNR 13.30 / 13.24 dB | `make accuracy-model-nofoe` |
-| channel ranges: DP-QPSK and DP-16-QAM, 10 and 50 ps DGD, 10 and 100 kHz SOP, 4 and 32 slots | 15 of 16 channels pass in both models, and 15 of 16 through the engine, bit-exact | `make channel-ranges`, `make channel-ranges-engine` |
+| channel ranges: DP-QPSK and DP-16-QAM, 10 and 50 ps DGD, 10 and 100 kHz SOP, 4 and 32 slots, frequency estimate on | 12 of 16 channels lock within 65,536 symbols and pass in both models (lock symbols and BERs in `dv/py/README.rst`); 13 of 16 lock within 65,536 symbols through the engine, bit-exact, and the three DP-16-QAM channels on 4 slots at 100 kHz and on 32 slots at 50 ps and 100 kHz never lock | `make channel-ranges`, `make channel-ranges-engine` |
 | frame lock, DP-QPSK, pilot period 40 / 256 | 384 / 2,336 symbols | `make pilot_40 pilot_256` |
 | frame lock with the pilot pair at positions N-1 and 0 after a restart | 368 symbols at period 40, 424 at period 47 | `make pilot_pair_wrap` |
 | slip correction, 90-degree steps, one on a pilot | every step in all four formats corrected within two pilot periods; no bit error between lock and the first step in any format | `make slips_formats` |
@@ -299,8 +299,8 @@ loaded 8-core machine.
 
 We do not call this block released. The checks below were run on the
 version in this repository, and the known issues that follow keep it from
-release: 425 MHz has not been shown in synthesis of the whole engine, one
-DP-16-QAM channel of the channel ranges misses its target, DP-16-QAM does
+release: 425 MHz is not met in synthesis of the whole engine, four
+DP-16-QAM channels of the channel ranges miss their target, DP-16-QAM does
 not relock after a format commit at 28 slots (`format_reconfig_28`), and
 the frequency estimator's descriptor line has not been laid out.
 
@@ -334,10 +334,23 @@ the frequency estimator's descriptor line has not been laid out.
   350 ps on the large units, and small changes of the RTL move a unit's
   slack by 50 to 100 ps. The figures above are from the timing report.
 - `make channel-ranges` and `make channel-ranges-engine`: DP-16-QAM at 32
-  slots with 50 ps DGD and 100 kHz SOP rotation does not acquire in either
-  model or in the engine with `D = 96` blocks. Steps from `mu_cma` 7 to 9,
-  update periods of 16 to 64 blocks, CMA times of 16 to 128 periods and
-  radius-directed mode were tried.
+  slots with 50 ps DGD and 100 kHz SOP rotation does not lock in either
+  model, with the frequency estimate on or off. Runs of both models with the
+  update delay forced to 1, 64 and 96 blocks (outside the make targets) put
+  the cause in the delay. With a one-block delay the channel locks in both
+  models. At `D` = 96, with the legal update period of 16 blocks, no
+  power-of-two step gives a usable lock in either model. A step
+  of 1.5 times a power of two together with a CMA error of 16 bits in place
+  of 12 lets both models lock within 34,000 symbols at `D` = 96. Neither is
+  in the specification or the RTL. The 12-bit CMA error saturates on the
+  outer 16-QAM ring at FFE gains above about 1.03, which is why the
+  bit-exact model lost lock at `D` = 64 where the floating-point one held.
+  The figures are in the verification plan under adaptation misses.
+- `make channel-ranges`: with the frequency estimate on, DP-16-QAM at 100
+  kHz SOP rotation also fails on 4 slots at 10 and 50 ps and on 32 slots at
+  10 ps. These three passed with the estimate off. The DP-16-QAM estimate
+  reads 2 to 16 times the 5 MHz offset of these vectors after acquisition,
+  and the bit-exact model never locks on 4 slots.
 - `format_reconfig_28` stays a known failure (`make format_reconfig_28`).
   A 28-slot context at 11.9 GBd with 50 ps DGD, 100 kHz SOP rotation,
   500 kHz linewidth and Es/N0 24 dB locks on DP-QPSK after 4,832 symbols,
