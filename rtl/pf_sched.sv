@@ -114,8 +114,6 @@ module pf_sched
   logic [CONTEXTS-1:0] commit_pending_d;
   logic [CONTEXTS-1:0] reset_pending_q;
   logic [CONTEXTS-1:0] reset_pending_d;
-  logic [CONTEXTS-1:0] legal_q;
-  logic [CONTEXTS-1:0] legal_d;
   logic [CONTEXTS-1:0] drain_done_q;
   logic [CONTEXTS-1:0] drain_done_d;
   pf_cfg_t [CONTEXTS-1:0] shadow_q;
@@ -263,7 +261,11 @@ module pf_sched
     logic [CTX_W-1:0] next_ctx;
     logic [CTX_W-1:0] ctx;
     logic in_range;
-    logic go;  // commit pending and legal
+    logic go;  // commit pending
+    pf_format_e format;
+    logic [PERIOD_W-1:0] period;
+    logic [UPD_LOG2_W-1:0] upd_log2;
+    logic legal;
     logic [GROUPS-1:0] shrink;
     logic [GROUPS-1:0] own;
     logic [SHARE_W-1:0] own_count;
@@ -279,7 +281,9 @@ module pf_sched
     logic fits;
 
     // Lane operands are registered a cycle ahead, so the slot decode and the
-    // context multiplexers stay off the commit ripple.
+    // context multiplexers stay off the commit ripple. The legality check runs
+    // in the step from the lane's copy of the shadow, because at the sample
+    // point the shadow can carry the APB write of the same cycle.
     assign index    = sample_slot ? 32'(j) : (32'(step) + 1) * STEP_CTX + 32'(j);
     assign next_ctx = (index < CONTEXTS) ? CTX_W'(index) : '0;
 
@@ -288,6 +292,9 @@ module pf_sched
         ctx       <= '0;
         in_range  <= 1'b0;
         go        <= 1'b0;
+        format    <= FMT_BPSK;
+        period    <= '0;
+        upd_log2  <= '0;
         own       <= '0;
         own_count <= '0;
         want      <= '0;
@@ -295,12 +302,10 @@ module pf_sched
       end else if (sample_slot) begin
         ctx <= next_ctx;
         in_range <= index < CONTEXTS;
-        go <= req_i[next_ctx].commit && cfg_legal(
-            req_i[next_ctx].shadow.format,
-            req_i[next_ctx].shadow.groups,
-            req_i[next_ctx].shadow.pilot_period,
-            req_i[next_ctx].shadow.upd_log2
-        );
+        go <= req_i[next_ctx].commit;
+        format <= req_i[next_ctx].shadow.format;
+        period <= req_i[next_ctx].shadow.pilot_period;
+        upd_log2 <= req_i[next_ctx].shadow.upd_log2;
         own <= drain_now[next_ctx] ? '0 : own_groups[next_ctx];
         own_count <= drain_now[next_ctx] ? '0 : count_groups(own_groups[next_ctx]);
         want <= req_i[next_ctx].shadow.groups;
@@ -308,7 +313,10 @@ module pf_sched
       end else if (step_slot) begin
         ctx       <= next_ctx;
         in_range  <= index < CONTEXTS;
-        go        <= commit_pending_q[next_ctx] && legal_q[next_ctx];
+        go        <= commit_pending_q[next_ctx];
+        format    <= shadow_q[next_ctx].format;
+        period    <= shadow_q[next_ctx].pilot_period;
+        upd_log2  <= shadow_q[next_ctx].upd_log2;
         own       <= own_mask_q[next_ctx];
         own_count <= own_count_q[next_ctx];
         want      <= shadow_q[next_ctx].groups;
@@ -331,7 +339,8 @@ module pf_sched
 
     assign kept          = (want == '0) ? own_count : want;
     assign fits          = 32'(want) <= 32'(own_count) + 32'(free_in);
-    assign lane_ok[j]    = lane_valid[j] && go && fits;
+    assign legal         = cfg_legal(format, want, period, upd_log2);
+    assign lane_ok[j]    = lane_valid[j] && go && legal && fits;
     assign lane_drain[j] = lane_ok[j] && (want == '0) && (own != '0);
 
     // Growing keeps every group and takes the lowest free ones, and shrinking
@@ -377,7 +386,6 @@ module pf_sched
     work_free_d      = work_free_q;
     commit_pending_d = commit_pending_q;
     reset_pending_d  = reset_pending_q;
-    legal_d          = legal_q;
     drain_done_d     = drain_done_q;
     commit_ok_d      = commit_ok_q;
     commit_refused_d = commit_refused_q;
@@ -392,12 +400,6 @@ module pf_sched
       for (int c = 0; c < CONTEXTS; c++) begin
         commit_pending_d[c] = req_i[c].commit;
         reset_pending_d[c] = req_i[c].soft_reset;
-        legal_d[c] = cfg_legal(
-          req_i[c].shadow.format,
-          req_i[c].shadow.groups,
-          req_i[c].shadow.pilot_period,
-          req_i[c].shadow.upd_log2
-        );
         drain_done_d[c] = drain_now[c];
       end
       commit_ok_d = '0;
@@ -532,7 +534,6 @@ module pf_sched
       reject_q         <= '0;
       commit_pending_q <= '0;
       reset_pending_q  <= '0;
-      legal_q          <= '0;
       drain_done_q     <= '0;
       commit_ok_q      <= '0;
       commit_refused_q <= '0;
@@ -555,7 +556,6 @@ module pf_sched
       reject_q         <= reject_d;
       commit_pending_q <= commit_pending_d;
       reset_pending_q  <= reset_pending_d;
-      legal_q          <= legal_d;
       drain_done_q     <= drain_done_d;
       commit_ok_q      <= commit_ok_d;
       commit_refused_q <= commit_refused_d;
