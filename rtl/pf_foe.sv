@@ -30,18 +30,58 @@ module pf_foe
                     "FOE stages do not add up to LAT_FOE")
 
   // DESCRIPTOR LINE
-  pf_desc_t [LAT_FOE:0] stage_desc;
+  logic v_valid;
+  logic [LEVEL_W-1:0] v_level;
+  pf_format_e v_next_format;
+  pf_format_e w_format;
+  pf_format_e mask_format;
+  pf_format_e q_format;
+  logic shift_restart;
+  logic [CTX_W-1:0] shift_ctx;
+  logic [ALPHA_W-1:0] shift_alpha;
+  logic avg_valid;
+  logic [CTX_W-1:0] avg_ctx;
+  pf_format_e avg_format;
+  logic mean_valid;
+  logic ramp_foe_en;
+  pf_format_e ramp_format;
+  logic phase_valid;
+  logic phase_restart;
+  logic [CTX_W-1:0] phase_ctx;
 
-  pf_desc_line #(
-      .DEPTH(LAT_FOE)
+  pf_foe_desc_line #(
+      .DEPTH   (LAT_FOE),
+      .V_AT    (V_AT),
+      .W_AT    (W_AT),
+      .SHIFT_AT(SHIFT_AT),
+      .AVG_AT  (AVG_AT),
+      .MEAN_AT (MEAN_AT),
+      .RAMP_AT (RAMP_AT),
+      .PHASE_AT(PHASE_AT)
   ) u_desc_line (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .desc_i (desc_i),
-      .stage_o(stage_desc)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .desc_i         (desc_i),
+      .v_valid_o      (v_valid),
+      .v_level_o      (v_level),
+      .v_next_format_o(v_next_format),
+      .w_format_o     (w_format),
+      .mask_format_o  (mask_format),
+      .q_format_o     (q_format),
+      .shift_restart_o(shift_restart),
+      .shift_ctx_o    (shift_ctx),
+      .shift_alpha_o  (shift_alpha),
+      .avg_valid_o    (avg_valid),
+      .avg_ctx_o      (avg_ctx),
+      .avg_format_o   (avg_format),
+      .mean_valid_o   (mean_valid),
+      .ramp_foe_en_o  (ramp_foe_en),
+      .ramp_format_o  (ramp_format),
+      .phase_valid_o  (phase_valid),
+      .phase_restart_o(phase_restart),
+      .phase_ctx_o    (phase_ctx),
+      .desc_o         (desc_o)
   );
-
-  assign desc_o = stage_desc[LAT_FOE];
 
   // INPUT REGISTERS
   foe_factor_block_t y_q;
@@ -72,7 +112,7 @@ module pf_foe
 
   pf_foe_rings u_rings (
       .clk_i   (clk_i),
-      .level_i (stage_desc[V_AT].cfg.sym_level),
+      .level_i (v_level),
       .y_i     (y_reg),
       .before_i(before_value),
       .ring_o  (ring)
@@ -108,10 +148,10 @@ module pf_foe
 
     pf_foe_lane u_lane (
         .clk_i         (clk_i),
-        .v_format_i    (stage_desc[V_AT+1].cfg.format),
-        .w_format_i    (stage_desc[W_AT].cfg.format),
-        .mask_format_i (stage_desc[W_AT+1].cfg.format),
-        .q_format_i    (stage_desc[W_AT+2].cfg.format),
+        .v_format_i    (v_next_format),
+        .w_format_i    (w_format),
+        .mask_format_i (mask_format),
+        .q_format_i    (q_format),
         .y_i           (lane_y),
         .earlier_i     (earlier),
         .ring_i        (lane_ring),
@@ -129,13 +169,13 @@ module pf_foe
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .q_i            (q),
-      .shift_restart_i(stage_desc[SHIFT_AT].restart),
-      .shift_ctx_i    (stage_desc[SHIFT_AT].ctx),
-      .shift_alpha_i  (stage_desc[SHIFT_AT].cfg.foe_alpha),
-      .avg_valid_i    (stage_desc[AVG_AT].valid),
-      .avg_ctx_i      (stage_desc[AVG_AT].ctx),
-      .avg_format_i   (stage_desc[AVG_AT].cfg.format),
-      .mean_valid_i   (stage_desc[MEAN_AT].valid),
+      .shift_restart_i(shift_restart),
+      .shift_ctx_i    (shift_ctx),
+      .shift_alpha_i  (shift_alpha),
+      .avg_valid_i    (avg_valid),
+      .avg_ctx_i      (avg_ctx),
+      .avg_format_i   (avg_format),
+      .mean_valid_i   (mean_valid),
       .mean_x_o       (mean_x),
       .mean_y_o       (mean_y),
       .zero_o         (mean_zero)
@@ -159,11 +199,11 @@ module pf_foe
       .rst_ni         (rst_ni),
       .angle_i        (angle),
       .zero_i         (mean_zero),
-      .ramp_foe_en_i  (stage_desc[RAMP_AT].cfg.foe_en),
-      .ramp_format_i  (stage_desc[RAMP_AT].cfg.format),
-      .phase_valid_i  (stage_desc[PHASE_AT].valid),
-      .phase_restart_i(stage_desc[PHASE_AT].restart),
-      .phase_ctx_i    (stage_desc[PHASE_AT].ctx),
+      .ramp_foe_en_i  (ramp_foe_en),
+      .ramp_format_i  (ramp_format),
+      .phase_valid_i  (phase_valid),
+      .phase_restart_i(phase_restart),
+      .phase_ctx_i    (phase_ctx),
       .phi_o          (phi),
       .phi_late_o     (phi_o)
   );
@@ -177,7 +217,7 @@ module pf_foe
   ) u_delay (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .we_i  (stage_desc[V_AT].valid),
+      .we_i  (v_valid),
       .data_i(y_reg),
       .data_o(y_late)
   );
