@@ -272,10 +272,12 @@ block is applied to that same block.
 
 The estimator is split into modules of its own, so that each can be
 synthesized and laid out alone at the min build. ``pf_foe`` holds no logic
-of its own: it connects the instances below, the descriptor line
-(``pf_desc_line``), the symbol delay (``pf_delay_ram``) and the ``2P``
-derotators (``pf_rotate``), and selects the fields and stages of the
-descriptor that each instance reads.
+of its own: it connects the instances below, the descriptor line, the
+symbol delay (``pf_delay_ram``) and the ``2P`` derotators (``pf_rotate``).
+The descriptor line is a ``pf_desc_line`` of ``LAT_FOE`` stages held in
+``pf_foe_desc_line``, which brings out only the fields of the stages that
+the instances read, and the last stage. The line can then be laid out
+alone with few ports.
 
 .. list-table::
    :header-rows: 1
