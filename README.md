@@ -184,8 +184,9 @@ min build:
   and last symbols), `pf_foe_rings` (the DP-16-QAM ring flags of a block),
   `pf_foe_lane` (the statistic terms of one symbol, eight in the estimator),
   `pf_foe_average` (block statistic, average and mean) and `pf_foe_ramp`
-  (frequency, phase ramp and accumulator). `pf_foe` itself holds no logic:
-  it only connects these, its descriptor line, delay and derotators.
+  (frequency, phase ramp and accumulator), and `pf_foe_desc_line`, its
+  descriptor line (`pf_desc_line` with `DEPTH=31`, `LAT_FOE`). `pf_foe`
+  itself holds no logic: it only connects these, its delay and derotators.
 - `pf_adapt_cma`, the CMA ring error of one adapted symbol (eight in the
   adaptation).
 - `pf_adapt_radii`, the ring radii formed ahead of the adaptation, and
@@ -221,7 +222,7 @@ proved equal to its RTL by `make equiv-PIECE`.
 
 | piece | cells | area (um2) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | DRC | unrouted |
 |---|---|---|---|---|---|---|---|
-| `pf_sched` | 3,178 | 420 | 54% | 298 / 390 | 53 / 39 | 0 | 0 |
+| `pf_sched` | 3,179 | 423 | 54% | 292 / 387 | 52 / 36 | 0 | 0 |
 | `pf_regs` | 3,210 | 459 | 53% | 169 / 320 | 49 / 38 | 0 | 0 |
 | `pf_ingress` | 20,407 | 2,891 | 50% | 131 / 308 | 31 / 35 | 0 | 0 |
 | `pf_ctx_store` | 41,347 | 8,280 | 55% | 628 / 1,205 | 51 / 4 | 0 | 0 |
@@ -258,12 +259,12 @@ proved equal to its RTL by `make equiv-PIECE`.
 | `pf_adapt_step` | 26,166 | 3,339 | 51% | 952 / 1,189 | 51 / 22 | 0 | 0 |
 | `pf_adapt_radii` | 826 | 125 | 50% | 1,171 / 1,313 | 46 / 26 | 0 | 0 |
 | `pf_adapt_ctrl` | 1,886 | 300 | 51% | 969 / 1,200 | 35 / 22 | 0 | 0 |
-
 | `pf_foe_input` | 4,780 | 634 | 56% | 738 / 1,090 | 20 / 29 | 0 | 0 |
 | `pf_foe_rings` | 9,286 | 1,294 | 48% | 324 / 892 | 47 / 19 | 0 | 0 |
 | `pf_foe_lane` | 6,924 | 935 | 48% | 436 / 942 | 60 / 40 | 0 | 0 |
 | `pf_foe_average` | 3,284 | 469 | 51% | 237 / 839 | 57 / 25 | 0 | 0 |
 | `pf_foe_ramp` | 1,922 | 293 | 51% | 431 / 938 | 55 / 23 | 0 | 0 |
+| `pf_foe_desc_line` | 8,224 | 1,352 | 49% | 1,138 / 1,273 | 43 / 18 | 0 | 0 |
 
 Every row is from `make pnr-PIECE` (run by `make pnr`), read by
 `make pnr-report`. `pf_pilot`, `pf_adapt_cma` and `pf_egress` were laid
@@ -278,11 +279,23 @@ utilization with a pin on every track (`syn/config.mk`). The thirteen phase
 search pieces from `pf_bps_delay` to `pf_bps_rotate_7` were laid out after
 the phase search was split into its modules, and the five frequency
 estimator pieces from `pf_foe_input` to `pf_foe_ramp` after `pf_foe` was
-split into them. The cells are those
-of the routed design without fill and tap cells, so they include the buffers
-of the clock tree and of timing repair. `pf_ctx_store` also holds 27 register file macros
-and `pf_foe_delay` nine. `make pnr` also prints each piece's synthesized
-size. The largest are 41,196 (`pf_bps_dist`), 25,714 (`pf_ffe_lane`) and
+split into them.
+
+In the latest round, `pf_foe_desc_line` was laid out for the first time.
+Alone, the bare 31-stage line has every stage as a port, and its 3,995
+pins did not fit the floorplan. `pf_foe` now holds the line inside
+`pf_foe_desc_line`, whose ports are only the fields of the stages that the
+estimator reads and the last stage, 281 pins in all, so the piece takes the
+default floorplan. `pf_sched` was laid out again after a change of
+`sym_level` came to restart the context, and `pf_regs` and `pf_egress`
+after changes of their text alone (formatting and a comment), and both
+gave the same figures as before. The RTL of every other piece is unchanged
+since its row was written.
+
+The cells are those of the routed design without fill and tap cells, so
+they include the buffers of the clock tree and of timing repair.
+`pf_ctx_store` also holds 27 register file macros and `pf_foe_delay` nine.
+`make pnr` also prints each piece's synthesized size. The largest are 41,196 (`pf_bps_dist`), 25,714 (`pf_ffe_lane`) and
 25,413 (`pf_pilot`). The flow's steps took at most 64 s per piece, in
 under 1 GB, and 16 pieces took about 17 minutes, one at a time, on a
 loaded 8-core machine.
@@ -293,16 +306,15 @@ loaded 8-core machine.
 | failing endpoints of the same synthesis | 82, all in the FFE; the adaptation's worst path is +73 ps (gradient bank forward flag to the accumulators), and paths from its ring radii +500 ps | the synthesis script of `make gate-synth` run by hand with a one-line-per-endpoint timing report added |
 | `share_4` on the synthesized min build, against the model | pass, 600 beats checked | `make gate-test` |
 | control outputs from an unknown start, synthesized min build | known in all 65 checks, in reset and over 64 cycles after it | `make reset-check` |
-| routed netlists proved equal to the RTL | 42 of 42 pieces | `make equiv` (within `make pnr`), and `make equiv-PIECE` for each piece laid out again |
+| routed netlists proved equal to the RTL | 43 of 43 pieces | `make equiv` (within `make pnr`), and `make equiv-PIECE` for each piece laid out again |
 
 ## Release status
 
 We do not call this block released. The checks below were run on the
 version in this repository, and the known issues that follow keep it from
 release: 425 MHz has not been shown in synthesis of the whole engine, one
-DP-16-QAM channel of the channel ranges misses its target, DP-16-QAM does
-not relock after a format commit at 28 slots (`format_reconfig_28`), and
-the frequency estimator's descriptor line has not been laid out.
+DP-16-QAM channel of the channel ranges misses its target, and DP-16-QAM
+does not relock after a format commit at 28 slots (`format_reconfig_28`).
 
 | check | state | target |
 |---|---|---|
@@ -314,8 +326,8 @@ the frequency estimator's descriptor line has not been laid out.
 | planted faults, 30 rows | 29 killed, 1 waived as equivalent (m40), none survived | `make mutants` |
 | whole-engine synthesis at 425 MHz, default build, before the FFE's carry-save products | not met: -205 ps, 2,985,900 cells, 458,359 um2 | `make synth` |
 | each unit alone at 425 MHz, default build | 11 of 11 units meet | `make synth-unit UNIT=...` |
-| layout of the min build's pieces, WC and BC | 42 of 42 pieces met, no DRC, nothing unrouted | `make pnr` |
-| routed netlists equal to their RTL | 42 of 42 pieces proved | `make equiv` (within `make pnr`) |
+| layout of the min build's pieces, WC and BC | 43 of 43 pieces met, no DRC, nothing unrouted | `make pnr` |
+| routed netlists equal to their RTL | 43 of 43 pieces proved | `make equiv` (within `make pnr`) |
 | gate-level top-level test, synthesized min build | `share_4` passes | `make gate-test` |
 | control outputs from an unknown start, synthesized min build | all known | `make reset-check` |
 | review findings | every row names its test or run and its state | `doc/design_review.rst` |
@@ -363,11 +375,9 @@ the frequency estimator's descriptor line has not been laid out.
 - The phase search builds its symbol delay from flops (about 27,000
   registers), because one delay line across the block put unbuffered address
   nets on all 34 RAM macros.
-- Layout covers the min build only, and not all of it. Outside the pieces,
-  the frequency estimator's descriptor line (`pf_desc_line`, 31 stages) has
-  not been laid out: alone, every stage of it is a port, and its 3,995 pins
-  do not fit the floorplan. No piece is timed in the engine's context, so
-  paths between units are timed only against the 40% port budgets.
+- Layout covers the min build only. No piece is timed in the engine's
+  context, so paths between units are timed only against the 40% port
+  budgets.
 - At the fast corner, the platform's fast library has timing groups from A
   to Y of the XOR2 and XNOR2 cells (x1 and x2) that the slow library, to
   which the layout is linked, lacks. The timer drops them, so the fast
