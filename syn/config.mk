@@ -29,7 +29,14 @@ ifeq ($(PF_PIECE),pf_ffe_input)
 export CORE_UTILIZATION ?= 30
 export PLACE_PINS_ARGS  ?= -min_distance 1 -min_distance_in_tracks
 endif
+# The reset synchronizer is two flops, far less than the power grid's pitch
+# of 5.4 um, so it takes a fixed die instead of a utilization.
+ifeq ($(PF_PIECE),pf_reset_sync)
+export DIE_AREA  = 0 0 12 12
+export CORE_AREA = 2 2 10 10
+else
 export CORE_UTILIZATION ?= 45
+endif
 export PLACE_DENSITY    ?= 0.60
 export CORE_MARGIN      ?= 2
 

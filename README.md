@@ -207,6 +207,8 @@ min build:
   (384 bits, lag 25, in register file macros), and `pf_bps_delay`, the phase
   search's input register and its two delay lines (192 bits, lag 9, in
   flops).
+- `pf_reset_sync`, the engine's reset synchronizer. Outside it, `pf_engine`
+  only connects the units.
 
 `pf_bps` only connects its modules and holds no logic of its own, and
 `pf_bps_decide` has no clock and is laid out inside `pf_bps_feed`, so the
@@ -265,6 +267,7 @@ proved equal to its RTL by `make equiv-PIECE`.
 | `pf_foe_average` | 3,284 | 469 | 51% | 237 / 839 | 57 / 25 | 0 | 0 |
 | `pf_foe_ramp` | 1,922 | 293 | 51% | 431 / 938 | 55 / 23 | 0 | 0 |
 | `pf_foe_desc_line` | 8,224 | 1,352 | 49% | 1,138 / 1,273 | 43 / 18 | 0 | 0 |
+| `pf_reset_sync` | 10 | 3 | 5% | 1,266 / 1,345 | 68 / 31 | 0 | 0 |
 
 Every row is from `make pnr-PIECE` (run by `make pnr`), read by
 `make pnr-report`. `pf_pilot`, `pf_adapt_cma` and `pf_egress` were laid
@@ -286,7 +289,9 @@ Alone, the bare 31-stage line has every stage as a port, and its 3,995
 pins did not fit the floorplan. `pf_foe` now holds the line inside
 `pf_foe_desc_line`, whose ports are only the fields of the stages that the
 estimator reads and the last stage, 281 pins in all, so the piece takes the
-default floorplan. `pf_sched` was laid out again after a change of
+default floorplan. `pf_reset_sync` was also laid out for the first time,
+on a fixed die of 12 by 12 um because its two flops are far smaller than
+the pitch of the power grid. `pf_sched` was laid out again after a change of
 `sym_level` came to restart the context, and `pf_regs` and `pf_egress`
 after changes of their text alone (formatting and a comment), and both
 gave the same figures as before. The RTL of every other piece is unchanged
@@ -306,7 +311,7 @@ loaded 8-core machine.
 | failing endpoints of the same synthesis | 82, all in the FFE; the adaptation's worst path is +73 ps (gradient bank forward flag to the accumulators), and paths from its ring radii +500 ps | the synthesis script of `make gate-synth` run by hand with a one-line-per-endpoint timing report added |
 | `share_4` on the synthesized min build, against the model | pass, 600 beats checked | `make gate-test` |
 | control outputs from an unknown start, synthesized min build | known in all 65 checks, in reset and over 64 cycles after it | `make reset-check` |
-| routed netlists proved equal to the RTL | 43 of 43 pieces | `make equiv` (within `make pnr`), and `make equiv-PIECE` for each piece laid out again |
+| routed netlists proved equal to the RTL | 44 of 44 pieces | `make equiv` (within `make pnr`), and `make equiv-PIECE` for each piece laid out again |
 
 ## Release status
 
@@ -326,8 +331,8 @@ does not relock after a format commit at 28 slots (`format_reconfig_28`).
 | planted faults, 30 rows | 29 killed, 1 waived as equivalent (m40), none survived | `make mutants` |
 | whole-engine synthesis at 425 MHz, default build, before the FFE's carry-save products | not met: -205 ps, 2,985,900 cells, 458,359 um2 | `make synth` |
 | each unit alone at 425 MHz, default build | 11 of 11 units meet | `make synth-unit UNIT=...` |
-| layout of the min build's pieces, WC and BC | 43 of 43 pieces met, no DRC, nothing unrouted | `make pnr` |
-| routed netlists equal to their RTL | 43 of 43 pieces proved | `make equiv` (within `make pnr`) |
+| layout of the min build's pieces, WC and BC | 44 of 44 pieces met, no DRC, nothing unrouted | `make pnr` |
+| routed netlists equal to their RTL | 44 of 44 pieces proved | `make equiv` (within `make pnr`) |
 | gate-level top-level test, synthesized min build | `share_4` passes | `make gate-test` |
 | control outputs from an unknown start, synthesized min build | all known | `make reset-check` |
 | review findings | every row names its test or run and its state | `doc/design_review.rst` |
