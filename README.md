@@ -136,11 +136,12 @@ Synthesis of each unit alone, default build, ASAP7 slow corner, with buffer
 trees on nets of four or more register pins. The constraints put 40% of the
 period on every port of the unit, so a path from a unit input is later than
 inside the engine. The slack is the timing report's. `pf_bps` was
-synthesized again after its split into modules and gave the same figures.
+synthesized again after its split into modules and gave the same figures,
+and `pf_sched` after its commit legality moved into the step.
 
 | unit | worst setup slack | kind of worst path | cells | area (um2) |
 |---|---|---|---|---|
-| `pf_sched` | +181 ps | `level_i` to `issue_o`, port to port | 7,768 | 1,189 |
+| `pf_sched` | +149 ps | `slot_q` to `issue_o`, to the port | 7,932 | 1,214 |
 | `pf_regs` | +105 ps | `pwrite_i` to `req_o`, port to port | 9,065 | 1,476 |
 | `pf_ingress` | +78 ps | `s_axis_tvalid_i` to `drop_count_o`, port to port | 7,560 | 4,839 |
 | `pf_ctx_store` | +51 ps | merge of the update into the stored taps | 91,085 | 21,948 |
@@ -224,7 +225,7 @@ proved equal to its RTL by `make equiv-PIECE`.
 
 | piece | cells | area (um2) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | DRC | unrouted |
 |---|---|---|---|---|---|---|---|
-| `pf_sched` | 3,179 | 423 | 54% | 292 / 387 | 52 / 36 | 0 | 0 |
+| `pf_sched` | 3,211 | 428 | 54% | 298 / 390 | 52 / 38 | 0 | 0 |
 | `pf_regs` | 3,210 | 459 | 53% | 169 / 320 | 49 / 38 | 0 | 0 |
 | `pf_ingress` | 20,407 | 2,891 | 50% | 131 / 308 | 31 / 35 | 0 | 0 |
 | `pf_ctx_store` | 41,347 | 8,280 | 55% | 628 / 1,205 | 51 / 4 | 0 | 0 |
@@ -292,7 +293,8 @@ estimator reads and the last stage, 281 pins in all, so the piece takes the
 default floorplan. `pf_reset_sync` was also laid out for the first time,
 on a fixed die of 12 by 12 um because its two flops are far smaller than
 the pitch of the power grid. `pf_sched` was laid out again after a change of
-`sym_level` came to restart the context, and `pf_regs` and `pf_egress`
+`sym_level` came to restart the context and its commit legality moved into
+the step, and `pf_regs` and `pf_egress`
 after changes of their text alone (formatting and a comment), and both
 gave the same figures as before. The RTL of every other piece is unchanged
 since its row was written.
