@@ -149,7 +149,12 @@ module pf_regs
   function automatic logic [COUNT_W-1:0] count_next(
       input logic [COUNT_W-1:0] value, input logic clear, input logic [DROP_COUNT_W-1:0] increment);
     logic [COUNT_W:0] sum;
-    sum = {1'b0, clear ? COUNT_W'(0) : value} + (COUNT_W + 1)'(increment);
+    // The clear picks last, after the adder, because it comes from the APB
+    // write of the same cycle. An increment alone never saturates.
+    sum = {1'b0, value} + (COUNT_W + 1)'(increment);
+    if (clear) begin
+      return COUNT_W'(increment);
+    end
     return sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
   endfunction
 
