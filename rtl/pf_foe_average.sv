@@ -167,17 +167,26 @@ module pf_foe_average
   // angle 0, where the CORDIC would return the sum of its table, so its flag travels beside
   // the CORDIC's stages.
   cavg_t mean;
+  cavg_t mean_shifted;
+  logic round_re;
+  logic round_im;
+  logic mean_zero;
   logic [CORDIC_LAT-1:0] zero_line_q;
 
-  assign mean.re = (avg_q.re >>> mean_alpha_q) + avg_t'(pf_round_bit(
-      avg_q.re[ROUND_W-1:0], mean_round_select_q
-  ));
-  assign mean.im = (avg_q.im >>> mean_alpha_q) + avg_t'(pf_round_bit(
-      avg_q.im[ROUND_W-1:0], mean_round_select_q
-  ));
+  assign mean_shifted.re = avg_q.re >>> mean_alpha_q;
+  assign mean_shifted.im = avg_q.im >>> mean_alpha_q;
+  assign round_re = pf_round_bit(avg_q.re[ROUND_W-1:0], mean_round_select_q);
+  assign round_im = pf_round_bit(avg_q.im[ROUND_W-1:0], mean_round_select_q);
+  assign mean.re = mean_shifted.re + avg_t'(round_re);
+  assign mean.im = mean_shifted.im + avg_t'(round_im);
+
+  // The zero test reads the shifted value and the rounding bit, not the sum, so the
+  // increment's carry chain stays off the flag.
+  assign mean_zero = (round_re ? (mean_shifted.re == '1) : (mean_shifted.re == '0)) &&
+      (round_im ? (mean_shifted.im == '1) : (mean_shifted.im == '0));
 
   always_ff @(posedge clk_i) begin
-    zero_line_q <= {zero_line_q[CORDIC_LAT-2:0], (mean.re == '0) && (mean.im == '0)};
+    zero_line_q <= {zero_line_q[CORDIC_LAT-2:0], mean_zero};
   end
 
   assign mean_x_o = CORDIC_W'(mean.re);
