@@ -137,12 +137,13 @@ trees on nets of four or more register pins. The constraints put 40% of the
 period on every port of the unit, so a path from a unit input is later than
 inside the engine. The slack is the timing report's. `pf_bps` was
 synthesized again after its split into modules and gave the same figures,
-and `pf_sched` after its commit legality moved into the step.
+`pf_sched` after its commit legality moved into the step, and `pf_regs`
+after its counters came to take the clear after the adder.
 
 | unit | worst setup slack | kind of worst path | cells | area (um2) |
 |---|---|---|---|---|
 | `pf_sched` | +149 ps | `slot_q` to `issue_o`, to the port | 7,932 | 1,214 |
-| `pf_regs` | +105 ps | `pwrite_i` to `req_o`, port to port | 9,065 | 1,476 |
+| `pf_regs` | +141 ps | `pwrite_i` to `req_o`, port to port | 9,116 | 1,472 |
 | `pf_ingress` | +78 ps | `s_axis_tvalid_i` to `drop_count_o`, port to port | 7,560 | 4,839 |
 | `pf_ctx_store` | +51 ps | merge of the update into the stored taps | 91,085 | 21,948 |
 | `pf_ffe` | +672 ps | final add of the accumulator (stage 4) | 1,319,161 | 196,407 |
@@ -226,7 +227,7 @@ proved equal to its RTL by `make equiv-PIECE`.
 | piece | cells | area (um2) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | DRC | unrouted |
 |---|---|---|---|---|---|---|---|
 | `pf_sched` | 3,211 | 428 | 54% | 298 / 390 | 52 / 38 | 0 | 0 |
-| `pf_regs` | 3,210 | 459 | 53% | 169 / 320 | 49 / 38 | 0 | 0 |
+| `pf_regs` | 3,233 | 457 | 53% | 144 / 312 | 48 / 39 | 0 | 0 |
 | `pf_ingress` | 20,407 | 2,891 | 50% | 131 / 308 | 31 / 35 | 0 | 0 |
 | `pf_ctx_store` | 41,347 | 8,280 | 55% | 628 / 1,205 | 51 / 4 | 0 | 0 |
 | `pf_demap` | 25,165 | 3,483 | 50% | 809 / 1,249 | 30 / 21 | 0 | 0 |
@@ -265,7 +266,7 @@ proved equal to its RTL by `make equiv-PIECE`.
 | `pf_foe_input` | 4,780 | 634 | 56% | 738 / 1,090 | 20 / 29 | 0 | 0 |
 | `pf_foe_rings` | 9,286 | 1,294 | 48% | 324 / 892 | 47 / 19 | 0 | 0 |
 | `pf_foe_lane` | 6,924 | 935 | 48% | 436 / 942 | 60 / 40 | 0 | 0 |
-| `pf_foe_average` | 3,284 | 469 | 51% | 237 / 839 | 57 / 25 | 0 | 0 |
+| `pf_foe_average` | 3,308 | 470 | 51% | 257 / 859 | 59 / 27 | 0 | 0 |
 | `pf_foe_ramp` | 1,922 | 293 | 51% | 431 / 938 | 55 / 23 | 0 | 0 |
 | `pf_foe_desc_line` | 8,224 | 1,352 | 49% | 1,138 / 1,273 | 43 / 18 | 0 | 0 |
 | `pf_reset_sync` | 10 | 3 | 5% | 1,266 / 1,345 | 68 / 31 | 0 | 0 |
@@ -294,9 +295,10 @@ default floorplan. `pf_reset_sync` was also laid out for the first time,
 on a fixed die of 12 by 12 um because its two flops are far smaller than
 the pitch of the power grid. `pf_sched` was laid out again after a change of
 `sym_level` came to restart the context and its commit legality moved into
-the step, and `pf_regs` and `pf_egress`
-after changes of their text alone (formatting and a comment), and both
-gave the same figures as before. The RTL of every other piece is unchanged
+the step, `pf_regs` after its counters came to take the clear after the
+adder, `pf_foe_average` after its zero test came to read the shifted mean
+and the rounding bit, and `pf_egress` after a change of a comment alone, which gave the
+same figures as before. The RTL of every other piece is unchanged
 since its row was written.
 
 The cells are those of the routed design without fill and tap cells, so
