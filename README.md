@@ -128,8 +128,8 @@ Each figure names the target that measured it. Nothing else is claimed.
 | reacquisition after format commits mid pilot frame, 4-slot context beside seven others | 2,464 (DP-QPSK to DP-16-QAM), 2,496 (to DP-BPSK) and 2,496 (to DP-8-QAM) symbols, no bit error after relock, the other seven bit-identical to a recorded pass | `make format_reconfig` |
 | commit lowering `foe_alpha` from 9 to 1 | relock after 384 symbols | `make foe_alpha_commit` |
 | isolation, 8 contexts at 4 slots, one sink stalled 20,000 cycles | the other seven bit-identical to the model, DP-QPSK and mixed formats | `make multi_context_isolation multi_context_isolation_formats` |
-| CI on this 8-core machine, loaded by a synthesis run | lint, test and elab 762 s; mutants and formal about 180 s | `.ci/run` |
-| synthesis of the whole engine, default build, ASAP7 slow corner, before the FFE's carry-save products | 2,985,900 cells, 458,359 um2, worst setup slack -205 ps (not met), FFE sample register to the product stage | `make synth` |
+| CI on this 8-core machine with a cold compiler cache, loaded by gate-level and layout runs | lint, test and elab 930 s (the aim is 600 s; the four testbench builds at `-O1` take 510 to 600 s each); mutants and formal 656 s | `.ci/run` |
+| synthesis of the whole engine, default build, ASAP7 slow corner, before the scheduler, counter and frequency-mean fixes of this version | 3,370,632 cells, 514,615 um2, worst setup slack -198 ps (not met), `pwrite_i` to the scheduler's commit check | `make synth` |
 | worst setup slack of each unit alone | table below | `make synth-unit UNIT=...` |
 
 Synthesis of each unit alone, default build, ASAP7 slow corner, with buffer
@@ -156,8 +156,8 @@ after its counters came to take the clear after the adder.
 
 ### Layout
 
-The min build synthesizes to about 700,000 cells (`make gate-synth`), and
-the default build to 2,985,900 (`make synth`). The flow's run time and memory
+The min build synthesizes to about 760,000 cells (`make gate-synth`), and
+the default build to 3,370,632 (`make synth`). The flow's run time and memory
 grow quickly with size and the machines are shared, so we lay out the min
 build in pieces of at most about 40,000 synthesized cells. The seven units
 below that size are laid out whole. The FFE, phase search, frequency
@@ -311,8 +311,7 @@ loaded 8-core machine.
 
 | result | value | measured by |
 |---|---|---|
-| synthesis of the min build, ASAP7 slow corner | 697,306 cells, 110,487 um2, worst setup slack -105 ps (FFE sample register to a lane's product stage) | `make gate-synth` |
-| failing endpoints of the same synthesis | 82, all in the FFE; the adaptation's worst path is +73 ps (gradient bank forward flag to the accumulators), and paths from its ring radii +500 ps | the synthesis script of `make gate-synth` run by hand with a one-line-per-endpoint timing report added |
+| synthesis of the min build, ASAP7 slow corner | 759,254 cells, 119,743 um2, worst setup slack +14 ps (met), the frequency average's read register | `make gate-synth` |
 | `share_4` on the synthesized min build, against the model | pass, 600 beats checked | `make gate-test` |
 | control outputs from an unknown start, synthesized min build | known in all 65 checks, in reset and over 64 cycles after it | `make reset-check` |
 | routed netlists proved equal to the RTL | 44 of 44 pieces | `make equiv` (within `make pnr`), and `make equiv-PIECE` for each piece laid out again |
@@ -328,13 +327,14 @@ does not relock after a format commit at 28 slots (`format_reconfig_28`).
 | check | state | target |
 |---|---|---|
 | lint, Verilator `-Wall` and slang, three builds and the macro build | passes | `make lint` |
-| unit and top-level tests | 81 passed, 0 failed, with `slips_formats` then a known failure; after the frequency estimate's change `slips_formats` and the tests of the estimator were run by name, not the whole target | `make test` |
+| unit and top-level tests | 85 passed, 0 failed; `format_reconfig_28` runs as a known failure | `make test` |
 | synthesis lint (latches, loops, undriven and multiply driven nets) | passes | `make elab` |
-| line, branch and cover-point coverage, 72 of 73 tests | 96.5% / 93.9% / 96.4% (239 of 248 bins), target 90% met | `make coverage` |
+| line, branch and cover-point coverage, 76 of 77 tests (without `format_reconfig_28`) | 96.0% / 93.9% / 98.8% (245 of 248 bins), target 90% met | `make coverage` |
 | formal proofs, min build | 4 of 4 properties proved (three by k-induction, one by PDR) | `make formal` |
-| planted faults, 30 rows | 29 killed, 1 waived as equivalent (m40), none survived | `make mutants` |
-| whole-engine synthesis at 425 MHz, default build, before the FFE's carry-save products | not met: -205 ps, 2,985,900 cells, 458,359 um2 | `make synth` |
+| planted faults, 33 rows | 32 killed, 1 waived as equivalent (m40, proved by `make mutant-proof-m40`), none survived | `make mutants` |
+| whole-engine synthesis at 425 MHz, default build, before the last three timing fixes | not met: -198 ps, 3,370,632 cells, 514,615 um2 | `make synth` |
 | each unit alone at 425 MHz, default build | 11 of 11 units meet | `make synth-unit UNIT=...` |
+| whole-engine synthesis at 425 MHz, min build | met: +14 ps, 759,254 cells, 119,743 um2 | `make gate-synth` |
 | layout of the min build's pieces, WC and BC | 44 of 44 pieces met, no DRC, nothing unrouted | `make pnr` |
 | routed netlists equal to their RTL | 44 of 44 pieces proved | `make equiv` (within `make pnr`) |
 | gate-level top-level test, synthesized min build | `share_4` passes | `make gate-test` |
@@ -343,14 +343,23 @@ does not relock after a format commit at 28 slots (`format_reconfig_28`).
 
 ## Known issues
 
-- The whole engine (`make synth`, default build) missed 425 MHz by 205 ps,
-  with the 20 worst paths in the FFE's product stage. That stage has since
-  been rebuilt from Booth rows and carry-save trees, and `pf_ffe` alone now
-  meets with 672 ps to spare (`make synth-unit UNIT=pf_ffe`), but `make
-  synth`, `make gate-synth`, `make gate-test` and `make reset-check` have
-  not been run again. The FFE grew from 150,924 to 196,407 um2
-  (1,030,909 to 1,319,161 cells) with the change. No timing has been run on
-  the whole engine after placement.
+- The whole engine misses 425 MHz in synthesis (`make synth`, default
+  build) by 198 ps, in 3,370,632 cells and 514,615 um2. That run was made
+  before the last three timing fixes of this version (the scheduler's
+  commit legality, the counters' clear and the frequency mean's zero test),
+  and `make synth` has not been run again since. Its worst path ran from
+  `pwrite_i` through the register decode into the scheduler's commit check,
+  which the scheduler fix takes off the APB input. Its other failing
+  endpoints were the `w` terms of the frequency estimator's lanes (-60 ps
+  and less), the mean's zero flag (-26 ps, fixed since) and one register of
+  a phase-search derotator (-15 ps). `pf_foe` alone meets by 26 ps, so the
+  term stage of its lanes is at the edge. No timing has been run on the
+  whole engine after placement.
+- `.ci/run` takes 930 s for lint, test and elab on this machine with a cold
+  compiler cache, against an aim of ten minutes. The test program is split
+  into a task and a C++ function per test, and the top-level tests now run
+  in seconds, so the four testbench builds (510 to 600 s each at `-O1`, run
+  side by side) set the time. It was not measured on an idle machine.
 - The synthesis tool's own estimate and its timing report disagree by 100 to
   350 ps on the large units, and small changes of the RTL move a unit's
   slack by 50 to 100 ps. The figures above are from the timing report.
@@ -383,6 +392,9 @@ does not relock after a format commit at 28 slots (`format_reconfig_28`).
   4-slot context beside it is bit-identical to the recorded pass. This is
   the weakness of the DP-16-QAM acquisition at large shares that the
   channel ranges show at 32 slots.
+- `slips_formats` passes with little margin for DP-16-QAM. On its vectors
+  the bit-exact model has no bit error at `foe_alpha` 9 or 10 (the test
+  takes 10), one at 11, and hundreds at 12 or 13.
 - The 4-bit LLR code is not measured against the accuracy bound.
 - DP-8-QAM's frequency range is an eighth of a turn per symbol, because its
   estimate takes the fourth power of the inner pairs. The inner-pair bound
