@@ -129,7 +129,7 @@ Each figure names the target that measured it. Nothing else is claimed.
 | commit lowering `foe_alpha` from 9 to 1 | relock after 384 symbols | `make foe_alpha_commit` |
 | isolation, 8 contexts at 4 slots, one sink stalled 20,000 cycles | the other seven bit-identical to the model, DP-QPSK and mixed formats | `make multi_context_isolation multi_context_isolation_formats` |
 | CI on this 8-core machine with a cold compiler cache, loaded by gate-level and layout runs | lint, test and elab 930 s (the aim is 600 s; the four testbench builds at `-O1` take 510 to 600 s each); mutants and formal 656 s | `.ci/run` |
-| synthesis of the whole engine, default build, ASAP7 slow corner, before the scheduler, counter and frequency-mean fixes of this version | 3,370,632 cells, 514,615 um2, worst setup slack -198 ps (not met), `pwrite_i` to the scheduler's commit check | `make synth` |
+| synthesis of the whole engine, default build, ASAP7 slow corner | 3,363,768 cells, 512,736 um2, worst setup slack -28 ps (not met), six endpoints, all the `w` terms of frequency estimator lanes | `make synth` |
 | worst setup slack of each unit alone | table below | `make synth-unit UNIT=...` |
 
 Synthesis of each unit alone, default build, ASAP7 slow corner, with buffer
@@ -157,7 +157,7 @@ after its counters came to take the clear after the adder.
 ### Layout
 
 The min build synthesizes to about 760,000 cells (`make gate-synth`), and
-the default build to 3,370,632 (`make synth`). The flow's run time and memory
+the default build to 3,363,768 (`make synth`). The flow's run time and memory
 grow quickly with size and the machines are shared, so we lay out the min
 build in pieces of at most about 40,000 synthesized cells. The seven units
 below that size are laid out whole. The FFE, phase search, frequency
@@ -320,9 +320,10 @@ loaded 8-core machine.
 
 We do not call this block released. The checks below were run on the
 version in this repository, and the known issues that follow keep it from
-release: 425 MHz is not met in synthesis of the whole engine, four
-DP-16-QAM channels of the channel ranges miss their target, and DP-16-QAM
-does not relock after a format commit at 28 slots (`format_reconfig_28`).
+release: 425 MHz is not met in synthesis of the whole default build (by
+28 ps, in the frequency estimator's lanes), four DP-16-QAM channels of the
+channel ranges miss their target, and DP-16-QAM does not relock after a
+format commit at 28 slots (`format_reconfig_28`).
 
 | check | state | target |
 |---|---|---|
@@ -332,7 +333,7 @@ does not relock after a format commit at 28 slots (`format_reconfig_28`).
 | line, branch and cover-point coverage, 76 of 77 tests (without `format_reconfig_28`) | 96.0% / 93.9% / 98.8% (245 of 248 bins), target 90% met | `make coverage` |
 | formal proofs, min build | 4 of 4 properties proved (three by k-induction, one by PDR) | `make formal` |
 | planted faults, 33 rows | 32 killed, 1 waived as equivalent (m40, proved by `make mutant-proof-m40`), none survived | `make mutants` |
-| whole-engine synthesis at 425 MHz, default build, before the last three timing fixes | not met: -198 ps, 3,370,632 cells, 514,615 um2 | `make synth` |
+| whole-engine synthesis at 425 MHz, default build | not met: -28 ps (six endpoints, total -62 ps), 3,363,768 cells, 512,736 um2 | `make synth` |
 | each unit alone at 425 MHz, default build | 11 of 11 units meet | `make synth-unit UNIT=...` |
 | whole-engine synthesis at 425 MHz, min build | met: +14 ps, 759,254 cells, 119,743 um2 | `make gate-synth` |
 | layout of the min build's pieces, WC and BC | 44 of 44 pieces met, no DRC, nothing unrouted | `make pnr` |
@@ -344,17 +345,15 @@ does not relock after a format commit at 28 slots (`format_reconfig_28`).
 ## Known issues
 
 - The whole engine misses 425 MHz in synthesis (`make synth`, default
-  build) by 198 ps, in 3,370,632 cells and 514,615 um2. That run was made
-  before the last three timing fixes of this version (the scheduler's
-  commit legality, the counters' clear and the frequency mean's zero test),
-  and `make synth` has not been run again since. Its worst path ran from
-  `pwrite_i` through the register decode into the scheduler's commit check,
-  which the scheduler fix takes off the APB input. Its other failing
-  endpoints were the `w` terms of the frequency estimator's lanes (-60 ps
-  and less), the mean's zero flag (-26 ps, fixed since) and one register of
-  a phase-search derotator (-15 ps). `pf_foe` alone meets by 26 ps, so the
-  term stage of its lanes is at the edge. No timing has been run on the
-  whole engine after placement.
+  build) by 28 ps, in 3,363,768 cells and 512,736 um2. The six failing
+  endpoints (-62 ps in all) are the `w` terms of frequency estimator lanes,
+  from the `v` register through the product and its ring-dependent
+  rounding shift. `pf_foe` alone meets by 26 ps, so this stage is at the
+  edge. An earlier run of this session, before the scheduler's commit
+  legality moved into the step and the counters' clear and the mean's zero
+  test were moved off their carry chains, missed by 198 ps from `pwrite_i`
+  into the scheduler. No timing has been run on the whole engine after
+  placement.
 - `.ci/run` takes 930 s for lint, test and elab on this machine with a cold
   compiler cache, against an aim of ten minutes. The test program is split
   into a task and a C++ function per test, and the top-level tests now run
