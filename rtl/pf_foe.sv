@@ -118,6 +118,11 @@ module pf_foe
       .ring_o  (ring)
   );
 
+  // The lanes take their formats a stage early, so the tap at W_AT + 2 is left over.
+  logic unused_q_format;
+
+  assign unused_q_format = ^q_format;
+
   // STATISTIC TERMS
   // Lane k pairs its symbol with lane k - 1, and lane 0 with the context's last symbol.
   sym_block_t q;
@@ -148,10 +153,10 @@ module pf_foe
 
     pf_foe_lane u_lane (
         .clk_i         (clk_i),
+        .input_format_i(desc_i.cfg.format),
         .v_format_i    (v_next_format),
         .w_format_i    (w_format),
         .mask_format_i (mask_format),
-        .q_format_i    (q_format),
         .y_i           (lane_y),
         .earlier_i     (earlier),
         .ring_i        (lane_ring),
