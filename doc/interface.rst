@@ -296,35 +296,44 @@ following 100 kHz polarization rotation. There we use ``upd_log2`` = 2 and
 keep the step per symbol and the CMA time: ``mu_cma`` and ``mu_dd`` are
 lowered by two and ``cma_periods`` is multiplied by four. The shortest
 period, 2 blocks, did not let the DP-16-QAM CMA acquire in our channel runs.
-On eight groups DP-16-QAM at ``L`` = 20 ADC units takes ``mu_cma`` = 8
-instead of 7, because 7 makes the CMA loop oscillate with the 96-block
-delay.
+On seven and eight groups DP-16-QAM at ``L`` = 20 ADC units takes
+``mu_cma`` = 8 and ``mu_dd`` = 4, both with the half bit set, and
+``cma_periods`` = 64. With the 84 to 96-block delay a CMA step of 2^-7 makes
+the gain loop ring, and 2^-8 leaves the CMA output too noisy for the
+decision-directed hand-over on a 50 ps, 100 kHz channel. The margin is
+small there (the floating-point model locked four of eight seeds of that
+channel), because the delay itself is the limit.
 
 The adapted symbols of a block are ``k_s = s*P/S``, ``s`` = 0 to ``S-1``. For
-each, and each output ``o``, an error ``e_o`` (12-bit complex) is formed and
-the gradient accumulates::
+each, and each output ``o``, an error ``e_o`` is formed (16-bit complex in
+CMA and radius-directed mode, 12-bit in decision-directed mode) and the
+gradient accumulates::
 
   G[o][i][t] += e_o * conj(x_i[2k_s + t + off])
 
 with ``re = e.re*x.re + e.im*x.im`` and ``im = e.im*x.re - e.re*x.im``, exact
-to 30 bits. The accumulator starts empty at the restart block and after every
-block that ends a period, whether or not an update is formed. At the end of a period::
+to 34 bits (``S*U`` terms of at most 2^23 each, with ``U`` at most 64). The
+accumulator starts empty at the restart block and after every block that
+ends a period, whether or not an update is formed. At the end of a period::
 
-  delta[o][i][t] = sat(rnd(G[o][i][t], mu), 22)
+  delta[o][i][t] = sat(rnd((2 + half)*G[o][i][t], mu + 1), 22)
 
-where ``mu`` follows the mode of the block ending the period.
+where ``mu`` and ``half`` follow the mode of the block ending the period
+(``mu_dd`` and ``mu_dd_half`` in decision-directed mode, ``mu_cma`` and
+``mu_cma_half`` in the other two). The step is ``2^-mu`` with ``half``
+clear and ``1.5*2^-mu`` with it set. ``(2 + half)*G`` is exact (35 bits), so
+with ``half`` clear ``delta`` equals ``sat(rnd(G, mu), 22)``.
 
 A block is in CMA mode when fewer than ``cma_periods`` update periods have
 ended since the restart block (the count saturates at 4095). Otherwise it is
 in radius-directed mode when ``rde`` is set and in decision-directed mode
-when it is clear. ``mu`` is ``mu_dd`` in decision-directed mode and ``mu_cma``
-in the other two. The radius-directed error is formed like the CMA error and
-has its scale. For the same radial deviation it is 4 to 36 times the
+when it is clear. The radius-directed error is formed like the CMA error and
+has its scale, so radius-directed mode takes the CMA step. For the same radial deviation it is 4 to 36 times the
 decision-directed error on the three 16-QAM rings at the recommended level,
 so a step chosen for decisions would make it unstable.
 
 CMA error, for output X only: ``m = (y.re^2 + y.im^2) >>> 8``,
-``e = sat(rnd(y*(cma_radius - m), 6), 12)`` component by component. In CMA mode
+``e = sat(rnd(y*(cma_radius - m), 6), 16)`` component by component. In CMA mode
 the Y-output error is zero, and at the end of the period the Y updates follow
 the X updates by the orthogonality constraint::
 
@@ -337,7 +346,7 @@ Radius-directed error, for both outputs: with ``m`` as above, the ring
 ``r`` is the entry of the format's ring list below whose radius
 ``rad(r) = (r*L*L) >>> 8`` is nearest to ``m`` (smallest ``|rad(r) - m|``), the
 smaller ring on a tie,
-and ``e = sat(rnd(y*(rad(r) - m), 6), 12)`` component by component. ``L`` is
+and ``e = sat(rnd(y*(rad(r) - m), 6), 16)`` component by component. ``L`` is
 ``sym_level``. The ring lists, in units of ``L^2``, are 1 for DP-BPSK, 2 for
 DP-QPSK, 2 and 10 for DP-8-QAM, and 2, 10 and 18 for DP-16-QAM.
 
@@ -385,6 +394,31 @@ two inner points 0. We tried scaling the outer ring to the inner one, so
 that every kept pair weighs the same, and at the accuracy reference point
 the floating-point model lost lock, because the inner points carry the
 lowest SNR.
+
+Once the context's frame is locked, every format leaves out the lanes whose
+pair holds a pilot, and they add 0. The pilots are fixed symbols, so the
+crosstalk that lagging taps leave between the outputs does not average out
+on them as it does on data. With Y sending ``(C, -C)``, output X sees
+``(a + b)C`` and then ``(a - b)C``, and the pilot pair's ``v`` turns by
+about ``2 Im(b/a)``. At 100 kHz SOP rotation we measured 12 degrees on both
+outputs of a 16-QAM context, and that pair of outer points carried a fifth
+of the statistic.
+
+The frame state reaches the estimator with the tap updates, so it lags by
+the update delay like the taps. Every update carries the pilot state that
+the block ending its period leaves behind (after its last lane): ``locked``
+when that state is LOCKED, and the pilot position ``qp``. A block takes the
+state carried by the last update applied to the taps at or before it, in its
+generation, and is pilot-masked when that state is locked. Before the first
+update of a generation the state is not locked, and with pilots off
+(``N = pilot_period = 0``) no block is pilot-masked. In a pilot-masked
+block, lane ``k`` is left out (in both outputs, and for DP-BPSK in the pair
+sum) when ``(cnt + k - qp) mod N`` is 0, 1 or 2. ``cnt`` is the frame
+position of the block's first lane, the count of symbols since the restart
+block modulo ``N`` that the pilot unit uses, kept as a running count (the
+block index ``n`` wraps at 2^16, so ``(n*P) mod N`` is not the same). With
+``adapt_en`` clear no update is formed, so the state stops changing once the
+updates already formed have been applied.
 
 DP-BPSK squares the sum of both outputs' ``v`` at the same ``k``::
 
@@ -449,8 +483,13 @@ carries the half step that a floor would leave::
 
 For DP-16-QAM ``s_b = min(foe_alpha, floor(log2(c_b)))`` with
 ``c_b = min(b + 1, 2^15)``, where ``b`` counts the blocks from the restart
-block (0). For the other formats ``s_b = foe_alpha``. The DP-16-QAM
-statistic is carried by about a sixteenth of the lanes, so until
+block (0). For the other formats ``s_b = foe_alpha``.
+
+The average runs on across the first pilot-masked block in every format, so
+it forgets the biased pilot pairs of the blocks before the lock only at its
+own rate.
+
+The DP-16-QAM statistic is carried by about a sixteenth of the lanes, so until
 ``2^foe_alpha`` blocks are in the average, ``A >>> foe_alpha`` would be a
 small vector whose angle moves in steps of tens of 16-bit turns per symbol.
 The shift ``s_b`` keeps its ``M`` near the scale of one block's statistic
@@ -944,8 +983,8 @@ copy with the same layout.
      - CFG1
      - RW
      - 0x00408C44
-     - [2:0] upd_log2, [8:4] mu_cma, [14:10] mu_dd, [15] adapt_en,
-       [27:16] cma_periods, [28] rde
+     - [2:0] upd_log2, [3] mu_cma_half, [8:4] mu_cma, [9] mu_dd_half,
+       [14:10] mu_dd, [15] adapt_en, [27:16] cma_periods, [28] rde
    * - 0x08
      - CFG2
      - RW

@@ -56,8 +56,9 @@ package pf_pkg;
   localparam int unsigned TAP_ONE_SHIFT = 10;  // 1.0 at multiplier level is 2**10
   localparam int unsigned FFE_ACC_W = 28;
   localparam int unsigned FFE_SHIFT = 8;
-  localparam int unsigned ERR_W = 12;
-  localparam int unsigned GRAD_W = 30;
+  localparam int unsigned ERR_W = 12;  // decision-directed error
+  localparam int unsigned CMA_ERR_W = 16;  // CMA and radius-directed error
+  localparam int unsigned GRAD_W = 34;
   localparam int unsigned CMA_MAG_SHIFT = 8;
   localparam int unsigned CMA_ERR_SHIFT = 6;
   localparam int unsigned PHASE_W = 16;  // carrier phase in turns
@@ -147,6 +148,11 @@ package pf_pkg;
     logic signed [GRAD_W-1:0] re;
   } cgrad_t;
 
+  typedef struct packed {
+    logic signed [CMA_ERR_W-1:0] im;
+    logic signed [CMA_ERR_W-1:0] re;
+  } cerr_t;  // CMA and radius-directed error
+
   // BLOCK DATA
   typedef csample_t [SAMPLES-1:0] pol_samples_t;
   typedef pol_samples_t [POLS-1:0] in_block_t;  // TDATA layout
@@ -182,8 +188,15 @@ package pf_pkg;
     phase_t [POLS-1:0][ADAPT_SYMS-1:0] theta;
   } pf_dd_feed_t;
 
+  // Pilot state that a block leaves behind, carried by its tap update
+  typedef struct packed {
+    logic locked;
+    logic [PERIOD_W-1:0] qp;
+  } pf_frame_t;
+
   // Tap update from the adaptation engine to the context store
   typedef struct packed {
+    pf_frame_t frame;
     logic valid;
     logic [CTX_W-1:0] ctx;
     logic [GEN_W-1:0] gen;
@@ -237,7 +250,9 @@ package pf_pkg;
     logic [SCALE_W-1:0] llr_scale;
     logic [UPD_LOG2_W-1:0] upd_log2;
     logic [MU_W-1:0] mu_cma;
+    logic mu_cma_half;  // step 1.5 * 2^-mu_cma
     logic [MU_W-1:0] mu_dd;
+    logic mu_dd_half;
     logic adapt_en;
     logic rde;  // radius-directed after CMA, else decision-directed
     logic [CMA_PERIODS_W-1:0] cma_periods;
@@ -255,6 +270,8 @@ package pf_pkg;
     logic [EPOCH_W-1:0] epoch;
     logic [GEN_W-1:0] gen;
     logic restart;
+    pf_frame_t frame;  // from the last applied update, set by the context store
+    logic [PERIOD_W-1:0] frame_pos;  // (n * P) mod pilot_period, set by the context store
     pf_cfg_t cfg;
   } pf_desc_t;
 
@@ -297,7 +314,9 @@ package pf_pkg;
       llr_scale: SCALE_W'(16),
       upd_log2: UPD_LOG2_W'(4),
       mu_cma: MU_W'(4),
+      mu_cma_half: 1'b0,
       mu_dd: MU_W'(3),
+      mu_dd_half: 1'b0,
       adapt_en: 1'b1,
       rde: 1'b0,
       cma_periods: CMA_PERIODS_W'(64),
