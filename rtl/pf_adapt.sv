@@ -16,6 +16,8 @@ module pf_adapt
     // phase search output
     input  pf_desc_t                   feed_desc_i,
     input  pf_dd_feed_t                feed_i,
+    // pilot unit, LAT_PILOT cycles after feed_desc_i
+    input  pf_frame_t                  frame_i,
     // context store
     output pf_update_t                 update_o,
     output logic        [CONTEXTS-1:0] dd_mode_o
@@ -25,7 +27,7 @@ module pf_adapt
   localparam int unsigned ST_RADII = 2;
   localparam int unsigned ST_ERROR = 6;
   localparam int unsigned ST_SELECT = 7;
-  localparam int unsigned ST_UPDATE = 13;
+  localparam int unsigned ST_UPDATE = 14;
   localparam int unsigned UPDATE_AT = AT_PILOT + ST_UPDATE;
   localparam int unsigned RING_LAT = 6;  // pf_adapt_cma
   localparam int unsigned DD_LAT = 6;  // pf_adapt_dd
@@ -36,7 +38,7 @@ module pf_adapt
   localparam int unsigned WINDOW_DELAY = WINDOW_READ_AT - AT_FFE;
   localparam int unsigned LANE_DELAY = LANE_READ_AT - AT_FOE;
 
-  localparam int unsigned CONTRIB_W = ERR_W + SAMPLE_W + $clog2(2 * ADAPT_SYMS);
+  localparam int unsigned CONTRIB_W = CMA_ERR_W + SAMPLE_W + $clog2(2 * ADAPT_SYMS);
 
   // Ring radii in units of L^2/2^CMA_MAG_SHIFT, the largest 18
   localparam int unsigned RINGS = 3;
@@ -100,11 +102,13 @@ module pf_adapt
   logic [CTX_W-1:0] add_ctx;
   logic add_end;
   logic [MU_W-1:0] mu;
+  logic mu_half;
   logic mirror;
   logic update_valid;
   logic [CTX_W-1:0] update_ctx;
   logic [GEN_W-1:0] update_gen;
   logic [SEQ_W-1:0] update_target;
+  pf_frame_t update_frame;
 
   pf_adapt_ctrl #(
       .RINGS (RINGS),
@@ -114,6 +118,7 @@ module pf_adapt
       .rst_ni         (rst_ni),
       .desc_i         (feed_desc_i),
       .ring_radius_i  (ring_late),
+      .frame_i        (frame_i),
       .window_read_o  (window_read),
       .radius_o       (radius),
       .err_dd_o       (err_dd_choice),
@@ -125,17 +130,19 @@ module pf_adapt
       .add_ctx_o      (add_ctx),
       .add_end_o      (add_end),
       .mu_o           (mu),
+      .mu_half_o      (mu_half),
       .mirror_o       (mirror),
       .update_valid_o (update_valid),
       .update_ctx_o   (update_ctx),
       .update_gen_o   (update_gen),
       .update_target_o(update_target),
+      .update_frame_o (update_frame),
       .dd_mode_o      (dd_mode_o)
   );
 
   // ERRORS
   cplx_t [POLS-1:0][ADAPT_SYMS-1:0] err_dd;
-  cplx_t [POLS-1:0][ADAPT_SYMS-1:0] err_ring;
+  cerr_t [POLS-1:0][ADAPT_SYMS-1:0] err_ring;
 
   pf_adapt_dd u_dd (
       .clk_i  (clk_i),
@@ -201,12 +208,13 @@ module pf_adapt
   tap_store_t update_delta;
 
   pf_adapt_step u_step (
-      .clk_i   (clk_i),
-      .sum_re_i(sum_re),
-      .sum_im_i(sum_im),
-      .mu_i    (mu),
-      .mirror_i(mirror),
-      .delta_o (update_delta)
+      .clk_i    (clk_i),
+      .sum_re_i (sum_re),
+      .sum_im_i (sum_im),
+      .mu_i     (mu),
+      .mu_half_i(mu_half),
+      .mirror_i (mirror),
+      .delta_o  (update_delta)
   );
 
   // UPDATE
@@ -215,6 +223,7 @@ module pf_adapt
           ctx: update_ctx,
           gen: update_gen,
           target: update_target,
+          frame: update_frame,
           delta: update_delta
       };
 

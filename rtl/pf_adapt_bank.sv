@@ -6,7 +6,7 @@ module pf_adapt_bank
   import pf_pkg::*;
 #(
     // Derived; do not override.
-    parameter int unsigned CONTRIB_W = ERR_W + SAMPLE_W + $clog2(2 * ADAPT_SYMS)
+    parameter int unsigned CONTRIB_W = CMA_ERR_W + SAMPLE_W + $clog2(2 * ADAPT_SYMS)
 ) (
     input  logic                                                clk_i,
     input  logic                                                rst_ni,
@@ -133,6 +133,8 @@ module pf_adapt_bank
 
   // CHECKS
   `PF_STATIC_ASSERT(ContribFits, CONTRIB_W < TOTAL_W, "contribution wider than the gradient")
+  `PF_STATIC_ASSERT(PeriodFits, GRAD_W >= CONTRIB_W + UPD_LOG2_MAX,
+                    "the longest period can overflow the gradient")
 
   `PF_ASSERT(OneBankWrite, $onehot0(acc_write_q))
   `PF_ASSERT(ForwardCopies, forward_q == '0 || forward_q == '1)

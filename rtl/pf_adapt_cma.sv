@@ -13,7 +13,7 @@ module pf_adapt_cma
     input  logic                          valid_i,
     input  cplx_t                         y_i,
     input  logic  [RINGS-1:0][RING_W-1:0] radius_i,  // two cycles after y_i, ascending
-    output cplx_t                         err_o
+    output cerr_t                         err_o
 );
 
   localparam int unsigned SQUARE_W = 2 * SYM_W;
@@ -115,7 +115,7 @@ module pf_adapt_cma
   end
 
   // The range check looks at the bits above the result instead of comparing.
-  function automatic sym_t round_sat(input pieces_t pieces);
+  function automatic logic signed [CMA_ERR_W-1:0] round_sat(input pieces_t pieces);
     logic signed [PRODUCT_W-1:0] sum;
     logic signed [ROUNDED_W-1:0] rounded;
     sum = HALF;
@@ -123,12 +123,12 @@ module pf_adapt_cma
       sum += PRODUCT_W'($signed(pieces[p])) <<< (p * PIECE_W);
     end
     rounded = ROUNDED_W'(sum >>> CMA_ERR_SHIFT);
-    if (!rounded[ROUNDED_W-1] && (rounded[ROUNDED_W-2:ERR_W-1] != '0)) begin
-      return {1'b0, {(ERR_W - 1) {1'b1}}};
-    end else if (rounded[ROUNDED_W-1] && (rounded[ROUNDED_W-2:ERR_W-1] != '1)) begin
-      return {1'b1, {(ERR_W - 1) {1'b0}}};
+    if (!rounded[ROUNDED_W-1] && (rounded[ROUNDED_W-2:CMA_ERR_W-1] != '0)) begin
+      return {1'b0, {(CMA_ERR_W - 1) {1'b1}}};
+    end else if (rounded[ROUNDED_W-1] && (rounded[ROUNDED_W-2:CMA_ERR_W-1] != '1)) begin
+      return {1'b1, {(CMA_ERR_W - 1) {1'b0}}};
     end
-    return ERR_W'(rounded);
+    return CMA_ERR_W'(rounded);
   endfunction
 
   // CHECKS
@@ -149,7 +149,7 @@ module pf_adapt_cma
     end
   end
 
-  `PF_STATIC_ASSERT(ErrWidth, ERR_W == SYM_W, "the error shares the symbol type")
+  `PF_STATIC_ASSERT(ErrWidth, ROUNDED_W > CMA_ERR_W, "no bits above the saturated error")
   `PF_STATIC_ASSERT(RingCount, RINGS >= 2, "at least two radii")
   `PF_STATIC_ASSERT(TopPiece, TOP_LSB < GAIN_W && GAIN_W - TOP_LSB <= PIECE_W,
                     "the top gain piece is empty or too wide")

@@ -8,34 +8,37 @@ module pf_adapt_ctrl
     parameter int unsigned RINGS  = 3,
     parameter int unsigned RING_W = 19
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  pf_desc_t                            desc_i,           // phase search output, cycle 0
-    input  logic     [   RINGS-1:0][RING_W-1:0] ring_radius_i,    // the block's rings, cycle 0
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  pf_desc_t                             desc_i,           // phase search output, cycle 0
+    input  logic      [   RINGS-1:0][RING_W-1:0] ring_radius_i,    // the block's rings, cycle 0
+    input  pf_frame_t                            frame_i,          // pilot state after the block
     // delay lines
-    output logic                                window_read_o,
+    output logic                                 window_read_o,
     // ring errors
-    output logic     [   RINGS-1:0][RING_W-1:0] radius_o,         // cycle 2
+    output logic      [   RINGS-1:0][RING_W-1:0] radius_o,         // cycle 2
     // error choice, with the errors
-    output logic     [    POLS-1:0]             err_dd_o,         // decision-directed error
-    output logic     [    POLS-1:0]             err_zero_o,       // no error
+    output logic      [    POLS-1:0]             err_dd_o,         // decision-directed error
+    output logic      [    POLS-1:0]             err_zero_o,       // no error
     // gradient bank
-    output logic                                read_valid_o,
-    output logic     [   CTX_W-1:0]             read_ctx_o,
-    output logic                                read_restart_o,
-    output logic                                add_valid_o,
-    output logic     [   CTX_W-1:0]             add_ctx_o,
-    output logic                                add_end_o,
+    output logic                                 read_valid_o,
+    output logic      [   CTX_W-1:0]             read_ctx_o,
+    output logic                                 read_restart_o,
+    output logic                                 add_valid_o,
+    output logic      [   CTX_W-1:0]             add_ctx_o,
+    output logic                                 add_end_o,
     // step size
-    output logic     [    MU_W-1:0]             mu_o,             // with the gradient sums
-    output logic                                mirror_o,         // two cycles after mu_o
+    output logic      [    MU_W-1:0]             mu_o,             // with the gradient sums
+    output logic                                 mu_half_o,
+    output logic                                 mirror_o,         // three cycles after mu_o
     // update header, with the step's delta
-    output logic                                update_valid_o,
-    output logic     [   CTX_W-1:0]             update_ctx_o,
-    output logic     [   GEN_W-1:0]             update_gen_o,
-    output logic     [   SEQ_W-1:0]             update_target_o,
+    output logic                                 update_valid_o,
+    output logic      [   CTX_W-1:0]             update_ctx_o,
+    output logic      [   GEN_W-1:0]             update_gen_o,
+    output logic      [   SEQ_W-1:0]             update_target_o,
+    output pf_frame_t                            update_frame_o,
     // context store
-    output logic     [CONTEXTS-1:0]             dd_mode_o
+    output logic      [CONTEXTS-1:0]             dd_mode_o
 );
 
   // Stages count cycles after desc_i.
@@ -46,7 +49,8 @@ module pf_adapt_ctrl
   localparam int unsigned ST_READ = 8;  // gradient bank
   localparam int unsigned ST_CONTRIB = 9;
   localparam int unsigned ST_SUM = 10;
-  localparam int unsigned ST_DELTA = 12;
+  localparam int unsigned ST_DELTA = 13;
+  localparam int unsigned ST_FRAME = LAT_PILOT;  // pilot unit output
   localparam int unsigned WINDOW_READ = ST_SELECT - 2;
 
   localparam int unsigned MASK_W = (1 << UPD_LOG2_W) - 1;
@@ -196,21 +200,36 @@ module pf_adapt_ctrl
   // In CMA mode, and for DP-BPSK in every mode, the Y rows are the
   // time-reversed conjugates of the X rows.
   logic [MU_W-1:0] mu_q;
+  logic mu_half_q;
   logic mirror_q;
 
   always_ff @(posedge clk_i) begin
     mu_q <= dd_q[ST_SUM-1] ? stage_desc[ST_SUM-1].cfg.mu_dd : stage_desc[ST_SUM-1].cfg.mu_cma;
+    mu_half_q <= dd_q[ST_SUM-1] ? stage_desc[ST_SUM-1].cfg.mu_dd_half :
+        stage_desc[ST_SUM-1].cfg.mu_cma_half;
     mirror_q <= cma_q[ST_DELTA-1] || (stage_desc[ST_DELTA-1].cfg.format == FMT_BPSK);
   end
 
-  assign mu_o     = mu_q;
-  assign mirror_o = mirror_q;
+  assign mu_o      = mu_q;
+  assign mu_half_o = mu_half_q;
+  assign mirror_o  = mirror_q;
+
+  // FRAME STATE
+  // The pilot unit's state after the block's last lane travels beside the
+  // descriptor, so that the update of the block ending a period carries it.
+  pf_frame_t [ST_DELTA:ST_FRAME+1] frame_q;
+
+  always_ff @(posedge clk_i) begin
+    frame_q[ST_FRAME+1] <= frame_i;
+    frame_q[ST_DELTA:ST_FRAME+2] <= frame_q[ST_DELTA-1:ST_FRAME+1];
+  end
 
   // UPDATE
   logic update_valid_q;
   logic [CTX_W-1:0] update_ctx_q;
   logic [GEN_W-1:0] update_gen_q;
   logic [SEQ_W-1:0] update_target_q;
+  pf_frame_t update_frame_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -224,18 +243,22 @@ module pf_adapt_ctrl
     update_ctx_q <= stage_desc[ST_DELTA].ctx;
     update_gen_q <= stage_desc[ST_DELTA].gen;
     update_target_q <= stage_desc[ST_DELTA].seq + SEQ_W'(stage_desc[ST_DELTA].cfg.delay);
+    update_frame_q <= frame_q[ST_DELTA];
   end
 
   assign update_valid_o  = update_valid_q;
   assign update_ctx_o    = update_ctx_q;
   assign update_gen_o    = update_gen_q;
   assign update_target_o = update_target_q;
+  assign update_frame_o  = update_frame_q;
 
   // CHECKS
   `PF_STATIC_ASSERT(ErrorAfterMode, ST_ERROR > ST_MODE, "error choice ahead of the mode")
   `PF_STATIC_ASSERT(StepAfterMode, ST_SUM > ST_MODE && ST_DELTA > ST_SUM,
                     "step size ahead of the mode")
   `PF_STATIC_ASSERT(ReadAhead, ST_READ + 1 == ST_CONTRIB, "forwarding covers one cycle only")
+  `PF_STATIC_ASSERT(FrameAhead, ST_FRAME + 1 < ST_DELTA,
+                    "frame state arrives after the update is formed")
   `PF_STATIC_ASSERT(RingFits, RING_W >= RADIUS_W, "ring radius narrower than the CMA radius")
 
   `PF_ASSERT_KNOWN(UpdateValidKnown, update_valid_o)

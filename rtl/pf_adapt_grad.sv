@@ -6,11 +6,11 @@ module pf_adapt_grad
   import pf_pkg::*;
 #(
     // Derived; do not override.
-    parameter int unsigned CONTRIB_W = ERR_W + SAMPLE_W + $clog2(2 * ADAPT_SYMS)
+    parameter int unsigned CONTRIB_W = CMA_ERR_W + SAMPLE_W + $clog2(2 * ADAPT_SYMS)
 ) (
     input logic clk_i,
     // errors of the output polarization
-    input cplx_t [ADAPT_SYMS-1:0] err_ring_i,
+    input cerr_t [ADAPT_SYMS-1:0] err_ring_i,
     input cplx_t [ADAPT_SYMS-1:0] err_dd_i,
     input logic dd_i,  // take the decision-directed error
     input logic zero_i,  // take no error
@@ -19,17 +19,26 @@ module pf_adapt_grad
     output logic [TAPS-1:0][CONTRIB_W-1:0] contrib_im_o
 );
 
-  localparam int unsigned PRODUCT_W = ERR_W + SAMPLE_W;
+  localparam int unsigned PRODUCT_W = CMA_ERR_W + SAMPLE_W;
+  localparam int unsigned LOW_W = CMA_ERR_W / 2;  // low error piece, unsigned
+  localparam int unsigned HIGH_W = CMA_ERR_W - LOW_W;
 
-  typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [CONTRIB_W-1:0] contrib_t;
+  typedef struct packed {
+    logic signed [HIGH_W+SAMPLE_W-1:0] high;
+    logic signed [LOW_W+SAMPLE_W:0]    low;
+  } product_t;
 
   // ERROR CHOICE
-  cplx_t [ADAPT_SYMS-1:0] err;
+  // The decision-directed error is sign-extended to the ring error's width.
+  cerr_t [ADAPT_SYMS-1:0] err_dd;
+  cerr_t [ADAPT_SYMS-1:0] err;
 
   always_comb begin
     for (int s = 0; s < ADAPT_SYMS; s++) begin
-      err[s] = dd_i ? err_dd_i[s] : err_ring_i[s];
+      err_dd[s].re = CMA_ERR_W'(err_dd_i[s].re);
+      err_dd[s].im = CMA_ERR_W'(err_dd_i[s].im);
+      err[s] = dd_i ? err_dd[s] : err_ring_i[s];
       if (zero_i) begin
         err[s] = '0;
       end
@@ -39,7 +48,7 @@ module pf_adapt_grad
   // OPERANDS
   // Each filter keeps its own copy of its error and window registers, so
   // that the products start at a register inside the module.
-  cplx_t [ADAPT_SYMS-1:0] err_q;
+  cerr_t [ADAPT_SYMS-1:0] err_q;
   csample_t [ADAPT_SYMS-1:0][TAPS-1:0] window_q;
 
   always_ff @(posedge clk_i) begin
@@ -48,6 +57,9 @@ module pf_adapt_grad
   end
 
   // GRADIENT PRODUCTS
+  // Each product is formed as two halves of the error, unsigned below the
+  // top one, and the halves are added with the sum over the lanes. A whole
+  // 16 by 8-bit product behind the fanout of the error missed the clock.
   product_t [ADAPT_SYMS-1:0][TAPS-1:0] prod_rr_q;
   product_t [ADAPT_SYMS-1:0][TAPS-1:0] prod_ii_q;
   product_t [ADAPT_SYMS-1:0][TAPS-1:0] prod_ir_q;
@@ -56,13 +68,25 @@ module pf_adapt_grad
   always_ff @(posedge clk_i) begin
     for (int s = 0; s < ADAPT_SYMS; s++) begin
       for (int t = 0; t < TAPS; t++) begin
-        prod_rr_q[s][t] <= err_q[s].re * window_q[s][t].re;
-        prod_ii_q[s][t] <= err_q[s].im * window_q[s][t].im;
-        prod_ir_q[s][t] <= err_q[s].im * window_q[s][t].re;
-        prod_ri_q[s][t] <= err_q[s].re * window_q[s][t].im;
+        prod_rr_q[s][t] <= split_product(err_q[s].re, window_q[s][t].re);
+        prod_ii_q[s][t] <= split_product(err_q[s].im, window_q[s][t].im);
+        prod_ir_q[s][t] <= split_product(err_q[s].im, window_q[s][t].re);
+        prod_ri_q[s][t] <= split_product(err_q[s].re, window_q[s][t].im);
       end
     end
   end
+
+  function automatic product_t split_product(input logic signed [CMA_ERR_W-1:0] value,
+                                             input sample_t sample);
+    product_t result;
+    result.low  = $signed({1'b0, value[LOW_W-1:0]}) * sample;
+    result.high = $signed(value[CMA_ERR_W-1:LOW_W]) * sample;
+    return result;
+  endfunction
+
+  function automatic contrib_t join_product(input product_t product);
+    return (CONTRIB_W'(product.high) <<< LOW_W) + CONTRIB_W'(product.low);
+  endfunction
 
   // BLOCK CONTRIBUTION
   contrib_t [TAPS-1:0] contrib_re;
@@ -75,8 +99,8 @@ module pf_adapt_grad
       sum_re = '0;
       sum_im = '0;
       for (int s = 0; s < ADAPT_SYMS; s++) begin
-        sum_re = sum_re + CONTRIB_W'(prod_rr_q[s][t]) + CONTRIB_W'(prod_ii_q[s][t]);
-        sum_im = sum_im + CONTRIB_W'(prod_ir_q[s][t]) - CONTRIB_W'(prod_ri_q[s][t]);
+        sum_re = sum_re + join_product(prod_rr_q[s][t]) + join_product(prod_ii_q[s][t]);
+        sum_im = sum_im + join_product(prod_ir_q[s][t]) - join_product(prod_ri_q[s][t]);
       end
       contrib_re[t] = sum_re;
       contrib_im[t] = sum_im;
@@ -87,6 +111,11 @@ module pf_adapt_grad
   assign contrib_im_o = contrib_im;
 
   // CHECKS
+  `PF_STATIC_ASSERT(DdNarrower, ERR_W <= CMA_ERR_W,
+                    "decision-directed error wider than the ring error")
+  `PF_STATIC_ASSERT(ProductSplit,
+                    HIGH_W + LOW_W == CMA_ERR_W && HIGH_W + SAMPLE_W + LOW_W == PRODUCT_W,
+                    "the error halves do not rebuild the product")
   `PF_STATIC_ASSERT(ContribFits, CONTRIB_W == PRODUCT_W + $clog2(2 * ADAPT_SYMS),
                     "contribution width overridden")
 

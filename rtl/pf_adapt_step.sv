@@ -9,20 +9,26 @@ module pf_adapt_step
     input logic [POLS-1:0][POLS-1:0][TAPS-1:0][GRAD_W-1:0] sum_re_i,
     input logic [POLS-1:0][POLS-1:0][TAPS-1:0][GRAD_W-1:0] sum_im_i,
     input logic [MU_W-1:0] mu_i,  // with sum_re_i
-    input logic mirror_i,  // two cycles after sum_re_i
-    output tap_store_t delta_o  // three cycles after sum_re_i
+    input logic mu_half_i,  // step 1.5 * 2**-mu_i, with sum_re_i
+    input logic mirror_i,  // three cycles after sum_re_i
+    output tap_store_t delta_o  // four cycles after sum_re_i
 );
 
-  localparam int unsigned WIDE_W = GRAD_W + 2;  // covers a shift by 2**MU_W - 1
-  localparam int unsigned ROUNDED_W = GRAD_W + 1;
+  localparam int unsigned SCALED_W = GRAD_W + 2;  // (2 + half) * G
+  localparam int unsigned SHIFTED_W = SCALED_W - 1;
+  localparam int unsigned ROUNDED_W = SHIFTED_W + 1;
   localparam int unsigned DELTA_W = TAP_STORE_W;
 
   localparam int unsigned X = 0;
   localparam int unsigned Y = 1;
 
   typedef logic signed [GRAD_W-1:0] grad_t;
+  typedef logic signed [SCALED_W-1:0] scaled_t;
+  typedef logic signed [SHIFTED_W-1:0] shifted_t;
   typedef logic signed [DELTA_W-1:0] delta_t;
   typedef grad_t [POLS-1:0][POLS-1:0][TAPS-1:0] grad_part_t;  // [output][input][tap]
+  typedef scaled_t [POLS-1:0][POLS-1:0][TAPS-1:0] scaled_part_t;
+  typedef shifted_t [POLS-1:0][POLS-1:0][TAPS-1:0] shifted_part_t;
 
   grad_part_t sum_re;
   grad_part_t sum_im;
@@ -30,9 +36,37 @@ module pf_adapt_step
   assign sum_re = sum_re_i;
   assign sum_im = sum_im_i;
 
+  // STEP FACTOR
+  // The factor has a stage of its own, because its adder and the shift
+  // behind it missed the clock in one.
+  scaled_part_t scaled_re_q;
+  scaled_part_t scaled_im_q;
+  logic [MU_W-1:0] mu_q;
+
+  always_ff @(posedge clk_i) begin
+    mu_q <= mu_i;
+    for (int o = 0; o < POLS; o++) begin
+      for (int i = 0; i < POLS; i++) begin
+        for (int t = 0; t < TAPS; t++) begin
+          scaled_re_q[o][i][t] <= scale(sum_re[o][i][t], mu_half_i);
+          scaled_im_q[o][i][t] <= scale(sum_im[o][i][t], mu_half_i);
+        end
+      end
+    end
+  end
+
+  // The half step picks the sum after the adder, so the fanout of mu_half_i
+  // runs beside the carry chain instead of ahead of it.
+  function automatic scaled_t scale(input grad_t value, input logic mu_half);
+    scaled_t twice;
+    twice = SCALED_W'(value) <<< 1;
+    return mu_half ? twice + SCALED_W'(value) : twice;
+  endfunction
+
   // STEP SIZE SHIFT
-  grad_part_t shift_re_q;
-  grad_part_t shift_im_q;
+  // Rounding at mu + 1 adds the bit at mu, the last one shifted out.
+  shifted_part_t shift_re_q;
+  shifted_part_t shift_im_q;
   logic [POLS-1:0][POLS-1:0][TAPS-1:0] half_re_q;  // rounding bit below the shift
   logic [POLS-1:0][POLS-1:0][TAPS-1:0] half_im_q;
 
@@ -40,28 +74,23 @@ module pf_adapt_step
     for (int o = 0; o < POLS; o++) begin
       for (int i = 0; i < POLS; i++) begin
         for (int t = 0; t < TAPS; t++) begin
-          shift_re_q[o][i][t] <= shift_down(sum_re[o][i][t], mu_i);
-          shift_im_q[o][i][t] <= shift_down(sum_im[o][i][t], mu_i);
-          half_re_q[o][i][t]  <= half_bit(sum_re[o][i][t], mu_i);
-          half_im_q[o][i][t]  <= half_bit(sum_im[o][i][t], mu_i);
+          shift_re_q[o][i][t] <= shift_down(scaled_re_q[o][i][t], mu_q);
+          shift_im_q[o][i][t] <= shift_down(scaled_im_q[o][i][t], mu_q);
+          half_re_q[o][i][t]  <= half_bit(scaled_re_q[o][i][t], mu_q);
+          half_im_q[o][i][t]  <= half_bit(scaled_im_q[o][i][t], mu_q);
         end
       end
     end
   end
 
-  function automatic grad_t shift_down(input grad_t value, input logic [MU_W-1:0] amount);
-    logic signed [WIDE_W-1:0] wide;
-    wide = WIDE_W'(value);
-    return GRAD_W'(wide >>> amount);
+  function automatic shifted_t shift_down(input scaled_t value, input logic [MU_W-1:0] amount);
+    shifted_t halved;
+    halved = SHIFTED_W'(value >>> 1);
+    return halved >>> amount;
   endfunction
 
-  function automatic logic half_bit(input grad_t value, input logic [MU_W-1:0] amount);
-    logic signed [WIDE_W-1:0] wide;
-    wide = WIDE_W'(value);
-    if (amount == '0) begin
-      return 1'b0;
-    end
-    return wide[amount-1'b1];
+  function automatic logic half_bit(input scaled_t value, input logic [MU_W-1:0] amount);
+    return value[$clog2(SCALED_W)'(amount)];
   endfunction
 
   // ROUND AND SATURATE
@@ -78,7 +107,7 @@ module pf_adapt_step
     end
   end
 
-  function automatic delta_t round_sat(input grad_t value, input logic half);
+  function automatic delta_t round_sat(input shifted_t value, input logic half);
     logic signed [ROUNDED_W-1:0] rounded;
     rounded = ROUNDED_W'(value) + ROUNDED_W'({1'b0, half});
     if (rounded > $signed(ROUNDED_W'((1 << (DELTA_W - 1)) - 1))) begin
@@ -119,6 +148,7 @@ module pf_adapt_step
   assign delta_o = delta_out_q;
 
   // CHECKS
-  `PF_STATIC_ASSERT(ShiftFits, (1 << MU_W) - 1 <= WIDE_W, "step size shifts past the sign")
+  `PF_STATIC_ASSERT(ShiftFits, (1 << MU_W) - 1 < SCALED_W, "rounding bit past the scaled gradient")
+  `PF_STATIC_ASSERT(RoundFits, DELTA_W < ROUNDED_W, "no bits above the saturated update")
 
 endmodule

@@ -103,9 +103,9 @@ module pf_regs
         cfg.cma_periods,
         cfg.adapt_en,
         cfg.mu_dd,
-        1'd0,
+        cfg.mu_dd_half,
         cfg.mu_cma,
-        1'd0,
+        cfg.mu_cma_half,
         cfg.upd_log2
       };
       2'd2: return {5'd0, cfg.sym_level, cfg.cma_radius};
@@ -128,7 +128,9 @@ module pf_regs
       end
       2'd1: begin
         result.upd_log2    = word[2:0];
+        result.mu_cma_half = word[3];
         result.mu_cma      = word[8:4];
+        result.mu_dd_half  = word[9];
         result.mu_dd       = word[14:10];
         result.adapt_en    = word[15];
         result.cma_periods = word[27:16];

@@ -115,8 +115,12 @@
 
 #define PF_CFG1_UPD_LOG2_SHIFT          0
 #define PF_CFG1_UPD_LOG2_MASK           0x00000007u
+#define PF_CFG1_MU_CMA_HALF_SHIFT       3
+#define PF_CFG1_MU_CMA_HALF_MASK        0x00000008u
 #define PF_CFG1_MU_CMA_SHIFT            4
 #define PF_CFG1_MU_CMA_MASK             0x000001F0u
+#define PF_CFG1_MU_DD_HALF_SHIFT        9
+#define PF_CFG1_MU_DD_HALF_MASK         0x00000200u
 #define PF_CFG1_MU_DD_SHIFT             10
 #define PF_CFG1_MU_DD_MASK              0x00007C00u
 #define PF_CFG1_ADAPT_EN_SHIFT          15
