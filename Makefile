@@ -293,7 +293,8 @@ PF_PNR_PIECES ?= pf_sched pf_regs pf_ingress pf_ctx_store pf_demap pf_egress pf_
   pf_bps_rotate_5 pf_bps_rotate_6 pf_bps_rotate_7 \
   pf_adapt_delay pf_adapt_dd pf_adapt_grad pf_adapt_bank pf_adapt_step \
   pf_adapt_radii pf_adapt_ctrl \
-  pf_foe_input pf_foe_rings pf_foe_lane pf_foe_average pf_foe_ramp pf_foe_desc_line \
+  pf_foe_input pf_foe_rings pf_foe_mask pf_foe_lane pf_foe_average pf_foe_ramp \
+  pf_foe_desc_line \
   pf_reset_sync
 
 # Pieces whose module is built with other parameters than its defaults, as

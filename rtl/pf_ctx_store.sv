@@ -26,11 +26,13 @@ module pf_ctx_store
 
   typedef logic [PtrW-1:0] ptr_t;
   typedef logic [BodyW-1:0] body_t;  // descriptor without its valid bit
+  typedef logic [PERIOD_W-1:0] position_t;
 
   `PF_STATIC_ASSERT(g_pending_pow2, (1 << PtrW) == PENDING, "PENDING must be a power of two")
   `PF_STATIC_ASSERT(g_pend_aw, PendAw == CTX_W + PtrW, "pending address is {ctx, slot}")
   `PF_STATIC_ASSERT(g_tail_fits, TAIL <= SAMPLES, "tail longer than a block")
   `PF_STATIC_ASSERT(g_latency, LAT_STORE == 4 && LAT_INGRESS == 2, "stage plan assumes 4 and 2")
+  `PF_STATIC_ASSERT(g_position_step, P < PERIOD_MIN, "frame position wraps once per block")
   `PF_STATIC_ASSERT(g_update_margin, UPDATE_DEADLINE + 1 < ROUND_SLOTS * UPDATE_ROUNDS + 1,
                     "registered update pushed after its target copies the tags")
 
@@ -91,6 +93,7 @@ module pf_ctx_store
   logic [CONTEXTS-1:0][PENDING-1:0] pend_valid_d;
   logic [CONTEXTS-1:0][PENDING-1:0][SEQ_W-1:0] pend_target_q;
   logic [CONTEXTS-1:0][PENDING-1:0][GEN_W-1:0] pend_gen_q;
+  pf_frame_t [CONTEXTS-1:0][PENDING-1:0] pend_frame_q;
   ptr_t [CONTEXTS-1:0] rd_ptr_q;
   ptr_t [CONTEXTS-1:0] rd_ptr_d;
   ptr_t [CONTEXTS-1:0] wr_ptr_q;
@@ -101,6 +104,7 @@ module pf_ctx_store
   logic [PENDING-1:0] snap_valid;
   logic [PENDING-1:0][SEQ_W-1:0] snap_target;
   logic [PENDING-1:0][GEN_W-1:0] snap_gen;
+  pf_frame_t [PENDING-1:0] snap_frame;
   ptr_t snap_rd_ptr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -121,18 +125,20 @@ module pf_ctx_store
   assign tag = pf_desc_t'({tag_valid_q, tag_body_q});
 
   logic unused_tag;
-  assign unused_tag = ^{tag.epoch, tag.restart, tag.gen, tag.cfg};
+  assign unused_tag = ^{tag.epoch, tag.restart, tag.gen, tag.frame, tag.frame_pos, tag.cfg};
 
   always_comb begin
     snap_valid  = '0;
     snap_target = '0;
     snap_gen    = '0;
+    snap_frame  = '0;
     snap_rd_ptr = '0;
     for (int c = 0; c < CONTEXTS; c++) begin
       if (tag_sel_q[c]) begin
         snap_valid |= pend_valid_q[c];
         snap_target |= pend_target_q[c];
         snap_gen |= pend_gen_q[c];
+        snap_frame |= pend_frame_q[c];
         snap_rd_ptr |= rd_ptr_q[c];
       end
     end
@@ -143,33 +149,35 @@ module pf_ctx_store
   // was taken a cycle ago, so the pop or flush of the block just ahead of
   // this one, if it has the same context, is forwarded into it. Pushes since
   // the copy target later blocks and cannot match.
-  logic                               check_valid_q;
-  body_t                              check_body_q;
-  logic     [CONTEXTS-1:0]            check_sel_q;
-  pf_desc_t                           check;
-  logic     [ PENDING-1:0]            snap_valid_q;
-  logic     [ PENDING-1:0][SEQ_W-1:0] snap_target_q;
-  logic     [ PENDING-1:0][GEN_W-1:0] snap_gen_q;
-  ptr_t                               snap_rd_ptr_q;
+  logic                                check_valid_q;
+  body_t                               check_body_q;
+  logic      [CONTEXTS-1:0]            check_sel_q;
+  pf_desc_t                            check;
+  logic      [ PENDING-1:0]            snap_valid_q;
+  logic      [ PENDING-1:0][SEQ_W-1:0] snap_target_q;
+  logic      [ PENDING-1:0][GEN_W-1:0] snap_gen_q;
+  pf_frame_t [ PENDING-1:0]            snap_frame_q;
+  ptr_t                                snap_rd_ptr_q;
 
-  logic                               ahead_same_q;  // block one cycle ahead has this context
-  logic                               upd_same_q;  // registered update has this context
-  ptr_t                               last_rd_ptr_q;  // read pointer after the block ahead
-  logic     [ PENDING-1:0]            last_clear_q;  // entries it popped or flushed
+  logic                                ahead_same_q;  // block one cycle ahead has this context
+  logic                                upd_same_q;  // registered update has this context
+  ptr_t                                last_rd_ptr_q;  // read pointer after the block ahead
+  logic      [ PENDING-1:0]            last_clear_q;  // entries it popped or flushed
 
-  ptr_t                               head;
-  logic     [ PENDING-1:0]            head_valid_vec;
-  logic                               head_valid;
-  logic     [   SEQ_W-1:0]            head_target;
-  logic     [   GEN_W-1:0]            head_gen;
-  ptr_t                               check_wr_ptr;
-  ptr_t                               check_rd_ptr_next;
-  logic     [ PENDING-1:0]            check_clear;
-  logic                               check_apply;
-  logic                               check_same_upd;
-  logic     [   GEN_W-1:0]            update_gen;
-  logic                               update_take;
-  ptr_t                               update_slot;
+  ptr_t                                head;
+  logic      [ PENDING-1:0]            head_valid_vec;
+  logic                                head_valid;
+  logic      [   SEQ_W-1:0]            head_target;
+  logic      [   GEN_W-1:0]            head_gen;
+  pf_frame_t                           head_frame;
+  ptr_t                                check_wr_ptr;
+  ptr_t                                check_rd_ptr_next;
+  logic      [ PENDING-1:0]            check_clear;
+  logic                                check_apply;
+  logic                                check_same_upd;
+  logic      [   GEN_W-1:0]            update_gen;
+  logic                                update_take;
+  ptr_t                                update_slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -197,13 +205,14 @@ module pf_ctx_store
     snap_valid_q  <= snap_valid;
     snap_target_q <= snap_target;
     snap_gen_q    <= snap_gen;
+    snap_frame_q  <= snap_frame;
     snap_rd_ptr_q <= snap_rd_ptr;
   end
 
   assign check = pf_desc_t'({check_valid_q, check_body_q});
 
   logic unused_check;
-  assign unused_check = ^check.epoch;
+  assign unused_check = ^{check.epoch, check.frame, check.frame_pos};
 
   // Forwarding from the block one cycle ahead
   assign head = ahead_same_q ? last_rd_ptr_q : snap_rd_ptr_q;
@@ -211,6 +220,7 @@ module pf_ctx_store
   assign head_valid = head_valid_vec[head];
   assign head_target = snap_target_q[head];
   assign head_gen = snap_gen_q[head];
+  assign head_frame = snap_frame_q[head];
   assign check_apply    = check.valid && !check.restart && head_valid &&
       (head_target == check.seq) && (head_gen == check.gen);
 
@@ -278,6 +288,7 @@ module pf_ctx_store
       pend_valid_q  <= '0;
       pend_target_q <= '0;
       pend_gen_q    <= '0;
+      pend_frame_q  <= '0;
       rd_ptr_q      <= '0;
       wr_ptr_q      <= '0;
       ctx_gen_q     <= '0;
@@ -289,6 +300,7 @@ module pf_ctx_store
       if (update_take) begin
         pend_target_q[upd.ctx][update_slot] <= upd.target;
         pend_gen_q[upd.ctx][update_slot]    <= upd.gen;
+        pend_frame_q[upd.ctx][update_slot]  <= upd.frame;
       end
     end
   end
@@ -309,9 +321,10 @@ module pf_ctx_store
       .rdata_o(pend_rdata)
   );
 
-  // TAP AND TAIL READ
-  // Taps and tail are read here and written back at the merge stage, so the
-  // merge result of a block of the same context one cycle ahead is forwarded.
+  // TAP, TAIL AND FRAME READ
+  // Taps, tail and frame state are read here and written back at the merge
+  // stage, so the merge result of a block of the same context one cycle ahead
+  // is forwarded.
   logic                      merge_valid_q;
   body_t                     merge_body_q;
   logic       [CONTEXTS-1:0] merge_sel_q;
@@ -319,6 +332,9 @@ module pf_ctx_store
   pf_desc_t                  merge;
   tap_store_t                taps_base_q;
   tail_t                     tail_base_q;
+  pf_frame_t                 frame_base_q;
+  position_t                 position_base_q;
+  pf_frame_t                 frame_apply_q;  // state carried by the applied update
   in_block_t                 block_q;
 
   tap_store_t [CONTEXTS-1:0] taps_q;
@@ -330,31 +346,50 @@ module pf_ctx_store
   tap_store_t                taps_next;
   tail_t                     tail_next;
 
+  pf_frame_t  [CONTEXTS-1:0] frame_q;  // state of the last applied update
+  position_t  [CONTEXTS-1:0] position_q;  // frame position of the next block
+  pf_frame_t                 frame_read;
+  position_t                 position_read;
+  pf_frame_t                 frame_base;
+  position_t                 position_base;
+  pf_frame_t                 frame_next;
+  position_t                 position_next;
+
   always_comb begin
-    taps_read = '0;
-    tail_read = '0;
+    taps_read     = '0;
+    tail_read     = '0;
+    frame_read    = '0;
+    position_read = '0;
     for (int c = 0; c < CONTEXTS; c++) begin
       if (check_sel_q[c]) begin
         taps_read |= taps_q[c];
         tail_read |= tail_q[c];
+        frame_read |= frame_q[c];
+        position_read |= position_q[c];
       end
     end
   end
 
-  // Initial taps and zero tail for the restart block
+  // Initial taps, zero tail and no frame lock for the restart block
   always_comb begin
     if (check.restart) begin
       taps_base = '0;
       for (int o = 0; o < POLS; o++) begin
         taps_base[o][o][CENTER_TAP].re = TapOne;
       end
-      tail_base = '0;
+      tail_base     = '0;
+      frame_base    = '0;
+      position_base = '0;
     end else if (ahead_same_q) begin
-      taps_base = taps_next;
-      tail_base = tail_next;
+      taps_base     = taps_next;
+      tail_base     = tail_next;
+      frame_base    = frame_next;
+      position_base = position_next;
     end else begin
-      taps_base = taps_read;
-      tail_base = tail_read;
+      taps_base     = taps_read;
+      tail_base     = tail_read;
+      frame_base    = frame_read;
+      position_base = position_read;
     end
   end
 
@@ -372,19 +407,23 @@ module pf_ctx_store
   end
 
   always_ff @(posedge clk_i) begin
-    merge_body_q  <= check_body_q;
-    merge_sel_q   <= check_sel_q;
-    merge_apply_q <= check_apply;
-    taps_base_q   <= taps_base;
-    tail_base_q   <= tail_base;
-    block_q       <= block_i;
+    merge_body_q    <= check_body_q;
+    merge_sel_q     <= check_sel_q;
+    merge_apply_q   <= check_apply;
+    taps_base_q     <= taps_base;
+    tail_base_q     <= tail_base;
+    frame_base_q    <= frame_base;
+    position_base_q <= position_base;
+    frame_apply_q   <= head_frame;
+    block_q         <= block_i;
   end
 
   assign merge = pf_desc_t'({merge_valid_q, merge_body_q});
 
   // Fields that only pass through
   logic unused_merge;
-  assign unused_merge = ^{merge.ctx, merge.seq, merge.epoch, merge.gen, merge.restart, merge.cfg};
+  assign unused_merge = ^{merge.ctx, merge.seq, merge.epoch, merge.gen, merge.restart, merge.cfg,
+                          merge.frame, merge.frame_pos};
 
   assign delta = merge_apply_q ? pend_rdata : '0;
 
@@ -395,6 +434,38 @@ module pf_ctx_store
           taps_next[o][i][t]    = sat_add(taps_base_q[o][i][t], delta[o][i][t]);
           taps_mult[o][i][t].re = taps_next[o][i][t].re[TAP_STORE_W-1:TAP_GUARD];
           taps_mult[o][i][t].im = taps_next[o][i][t].im[TAP_STORE_W-1:TAP_GUARD];
+        end
+      end
+    end
+  end
+
+  // Frame state and position
+  // The block that applies an update takes the state it carries. The
+  // position steps by P with one subtract, because P is below every legal
+  // pilot period.
+  logic [PERIOD_W:0] position_sum;
+
+  always_comb begin
+    frame_next   = merge_apply_q ? frame_apply_q : frame_base_q;
+    position_sum = {1'b0, position_base_q} + (PERIOD_W + 1)'(P);
+    if (merge.cfg.pilot_period == '0) begin
+      position_next = '0;
+    end else if (position_sum >= {1'b0, merge.cfg.pilot_period}) begin
+      position_next = PERIOD_W'(position_sum - {1'b0, merge.cfg.pilot_period});
+    end else begin
+      position_next = PERIOD_W'(position_sum);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_q    <= '0;
+      position_q <= '0;
+    end else begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (merge.valid && merge_sel_q[c]) begin
+          frame_q[c]    <= frame_next;
+          position_q[c] <= position_next;
         end
       end
     end
@@ -419,6 +490,7 @@ module pf_ctx_store
   end
 
   // OUTPUT (t0 + 4)
+  pf_desc_t   merge_out;
   logic       out_valid_q;
   body_t      out_body_q;
   ext_block_t ext_q;
@@ -432,8 +504,18 @@ module pf_ctx_store
     end
   end
 
+  always_comb begin
+    merge_out           = merge;
+    merge_out.frame     = frame_next;
+    merge_out.frame_pos = position_base_q;
+  end
+
+  // The valid bit has a register of its own
+  logic unused_out;
+  assign unused_out = merge_out.valid;
+
   always_ff @(posedge clk_i) begin
-    out_body_q <= merge_body_q;
+    out_body_q <= body_t'(merge_out);
     ext_q      <= ext_next;
     taps_out_q <= taps_mult;
   end
@@ -448,6 +530,7 @@ module pf_ctx_store
   `PF_ASSERT_KNOWN_IF(issue_known_a, {issue_i.ctx, issue_i.seq, issue_i.gen, issue_i.restart},
                       issue_i.valid)
   `PF_ASSERT_KNOWN_IF(update_known_a, {update_i.ctx, update_i.gen, update_i.target}, update_i.valid)
+  `PF_ASSERT_KNOWN_IF(update_frame_known_a, update_i.frame, update_i.valid)
   `PF_ASSERT(issue_ctx_range_a, issue_i.valid |-> 32'(issue_i.ctx) < CONTEXTS)
   `PF_ASSERT(update_ctx_range_a, update_i.valid |-> 32'(update_i.ctx) < CONTEXTS)
   `PF_ASSERT_KNOWN_IF(block_known_a, block_i, check_valid_q)
@@ -461,6 +544,26 @@ module pf_ctx_store
                    check.valid && !check.restart && head_valid && head_gen != check.gen)
 
 `ifndef PF_ASSERT_OFF
+  // A forwarded frame state or position is the one the block ahead wrote back
+  logic chk_forwarded_q;
+  logic chk_position_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_forwarded_q <= 1'b0;
+    end else begin
+      chk_forwarded_q <= check.valid && !check.restart && ahead_same_q;
+    end
+  end
+
+  assign chk_position_ok = (merge.cfg.pilot_period == '0) ? (position_base_q == '0) :
+      (position_base_q < merge.cfg.pilot_period);
+
+  `PF_ASSERT(frame_forward_a, chk_forwarded_q |-> (frame_base_q == frame_q[merge.ctx]))
+  `PF_ASSERT(position_forward_a, chk_forwarded_q |-> (position_base_q == position_q[merge.ctx]))
+  `PF_ASSERT(position_range_a, merge.valid |-> chk_position_ok)
+  `PF_ASSERT(frame_restart_a, (merge.valid && merge.restart) |-> (frame_next == '0))
+
   // Sequence bookkeeping for the checks only
   logic [CONTEXTS-1:0][SEQ_W-1:0] chk_seq0_q;  // restart block of the generation
   logic [CONTEXTS-1:0][SEQ_W-1:0] chk_seen_q;  // last block that copied its tags

@@ -240,6 +240,9 @@ module pf_engine
   pf_desc_t pilot_desc;
   sym_block_t bps_out;
   pf_dd_feed_t feed;
+  logic frame_valid;
+  logic [CTX_W-1:0] frame_ctx;
+  pf_frame_t frame;
 
   pf_foe u_foe (
       .clk_i (clk_i),
@@ -271,6 +274,7 @@ module pf_engine
       .y_i        (ffe_out),
       .feed_desc_i(pilot_desc),
       .feed_i     (feed),
+      .frame_i    (frame),
       .update_o   (update),
       .dd_mode_o  (dd_mode)
   );
@@ -294,6 +298,9 @@ module pf_engine
       .w_o            (streams),
       .pilot_mask_o   (pilot_mask),
       .lock_o         (pilot_lock),
+      .frame_valid_o  (frame_valid),
+      .frame_ctx_o    (frame_ctx),
+      .frame_o        (frame),
       .locked_o       (locked),
       .swapped_o      (swapped),
       .lock_acquired_o(lock_acquired),
@@ -337,6 +344,23 @@ module pf_engine
   );
 
   // ASSERTIONS
+  // The pilot unit's state after each block reaches the adaptation at a fixed cycle. The valid
+  // bits travel in a line of their own that the engine's reset clears, because a reset shorter
+  // than the pilot unit's latency would leave $past with blocks from before it.
+  logic [LAT_PILOT-1:0] pilot_valid_line_q;  // checks only
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      pilot_valid_line_q <= '0;
+    end else begin
+      pilot_valid_line_q <= {pilot_valid_line_q[LAT_PILOT-2:0], pilot_desc.valid};
+    end
+  end
+
+  `PF_ASSERT_AT(
+      FrameAligned,
+      frame_valid == pilot_valid_line_q[LAT_PILOT-1] && (!frame_valid || frame_ctx == $past
+      (pilot_desc.ctx, LAT_PILOT)), clk_i, !rst_n)
   `PF_ASSERT_KNOWN(EgressValidKnown, m_axis_tvalid_o)
   `PF_ASSERT_KNOWN(IrqKnown, irq_o)
 

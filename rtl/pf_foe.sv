@@ -16,6 +16,7 @@ module pf_foe
   // Stage of each step, counted in cycles from the input
   localparam int unsigned V_AT = 1;  // first products, from the input registers
   localparam int unsigned W_AT = V_AT + 3;  // w, pair rings
+  localparam int unsigned PILOT_AT = W_AT - 3;  // pilot lanes, ready for the lanes at W_AT
   localparam int unsigned STAT_AT = V_AT + 6;  // q of every lane
   localparam int unsigned SHIFT_AT = STAT_AT + 1;  // block statistic summed, average read
   localparam int unsigned AVG_AT = SHIFT_AT + 1;  // per-context average loop
@@ -36,6 +37,10 @@ module pf_foe
   pf_format_e w_format;
   pf_format_e mask_format;
   pf_format_e q_format;
+  logic [PERIOD_W-1:0] pilot_qp;
+  logic [PERIOD_W-1:0] pilot_pos;
+  logic [PERIOD_W-1:0] pilot_period;
+  logic pilot_locked;
   logic shift_restart;
   logic [CTX_W-1:0] shift_ctx;
   logic [ALPHA_W-1:0] shift_alpha;
@@ -52,6 +57,7 @@ module pf_foe
   pf_foe_desc_line #(
       .DEPTH   (LAT_FOE),
       .V_AT    (V_AT),
+      .PILOT_AT(PILOT_AT),
       .W_AT    (W_AT),
       .SHIFT_AT(SHIFT_AT),
       .AVG_AT  (AVG_AT),
@@ -68,6 +74,10 @@ module pf_foe
       .w_format_o     (w_format),
       .mask_format_o  (mask_format),
       .q_format_o     (q_format),
+      .pilot_qp_o     (pilot_qp),
+      .pilot_pos_o    (pilot_pos),
+      .pilot_period_o (pilot_period),
+      .pilot_locked_o (pilot_locked),
       .shift_restart_o(shift_restart),
       .shift_ctx_o    (shift_ctx),
       .shift_alpha_o  (shift_alpha),
@@ -123,6 +133,18 @@ module pf_foe
 
   assign unused_q_format = ^q_format;
 
+  // PILOT LANES
+  logic [P-1:0] pilot;
+
+  pf_foe_mask u_mask (
+      .clk_i      (clk_i),
+      .qp_i       (pilot_qp),
+      .frame_pos_i(pilot_pos),
+      .period_i   (pilot_period),
+      .locked_i   (pilot_locked),
+      .pilot_o    (pilot)
+  );
+
   // STATISTIC TERMS
   // Lane k pairs its symbol with lane k - 1, and lane 0 with the context's last symbol.
   sym_block_t q;
@@ -157,6 +179,7 @@ module pf_foe
         .v_format_i    (v_next_format),
         .w_format_i    (w_format),
         .mask_format_i (mask_format),
+        .pilot_i       (pilot[k]),
         .y_i           (lane_y),
         .earlier_i     (earlier),
         .ring_i        (lane_ring),
@@ -246,9 +269,15 @@ module pf_foe
   end
 
   // CHECKS
+  logic frame_outside;  // a pilot or frame position past the pilot period
+
+  assign frame_outside = (desc_i.frame.qp >= desc_i.cfg.pilot_period) ||
+      (desc_i.frame_pos >= desc_i.cfg.pilot_period);
+
   `PF_ASSERT_KNOWN(ValidKnown, desc_i.valid)
   `PF_ASSERT_KNOWN_IF(InputKnown, {desc_i, y_i}, desc_i.valid)
   `PF_ASSERT_NEVER(ContextRange, desc_i.valid && (32'(desc_i.ctx) >= CONTEXTS))
+  `PF_ASSERT_NEVER(FrameRange, desc_i.valid && desc_i.frame.locked && frame_outside)
   `PF_ASSERT_KNOWN_IF(OutputKnown, {z_o, phi_o}, desc_o.valid)
 
 endmodule

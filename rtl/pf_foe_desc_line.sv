@@ -4,6 +4,7 @@ module pf_foe_desc_line
 #(
     parameter int unsigned DEPTH    = LAT_FOE,
     parameter int unsigned V_AT     = 1,
+    parameter int unsigned PILOT_AT = 1,
     parameter int unsigned W_AT     = 4,
     parameter int unsigned SHIFT_AT = 8,
     parameter int unsigned AVG_AT   = 9,
@@ -20,6 +21,10 @@ module pf_foe_desc_line
     output pf_format_e w_format_o,
     output pf_format_e mask_format_o,
     output pf_format_e q_format_o,
+    output logic [PERIOD_W-1:0] pilot_qp_o,
+    output logic [PERIOD_W-1:0] pilot_pos_o,
+    output logic [PERIOD_W-1:0] pilot_period_o,
+    output logic pilot_locked_o,
     output logic shift_restart_o,
     output logic [CTX_W-1:0] shift_ctx_o,
     output logic [ALPHA_W-1:0] shift_alpha_o,
@@ -39,7 +44,7 @@ module pf_foe_desc_line
 
   `PF_STATIC_ASSERT(
       Order,
-      (V_AT >= 1) && (W_AT > V_AT) && (SHIFT_AT > W_AT + 2) && (AVG_AT > SHIFT_AT) && (MEAN_AT > AVG_AT) && (RAMP_AT > MEAN_AT) && (PHASE_AT > RAMP_AT) && (DEPTH > PHASE_AT),
+      (V_AT >= 1) && (W_AT > V_AT) && (PILOT_AT >= 1) && (PILOT_AT + 2 < SHIFT_AT) && (SHIFT_AT > W_AT + 2) && (AVG_AT > SHIFT_AT) && (MEAN_AT > AVG_AT) && (RAMP_AT > MEAN_AT) && (PHASE_AT > RAMP_AT) && (DEPTH > PHASE_AT),
       "descriptor taps out of order or past the line")
 
   // LINE
@@ -61,6 +66,12 @@ module pf_foe_desc_line
   assign w_format_o      = stage_desc[W_AT].cfg.format;
   assign mask_format_o   = stage_desc[W_AT+1].cfg.format;
   assign q_format_o      = stage_desc[W_AT+2].cfg.format;
+
+  // PILOT LANES
+  assign pilot_qp_o      = stage_desc[PILOT_AT].frame.qp;
+  assign pilot_pos_o     = stage_desc[PILOT_AT].frame_pos;
+  assign pilot_period_o  = stage_desc[PILOT_AT+1].cfg.pilot_period;
+  assign pilot_locked_o  = stage_desc[PILOT_AT+2].frame.locked;
 
   // AVERAGE
   assign shift_restart_o = stage_desc[SHIFT_AT].restart;

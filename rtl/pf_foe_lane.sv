@@ -7,6 +7,7 @@ module pf_foe_lane
     input  pf_format_e              v_format_i,      // formats of the stages that form v, w
     input  pf_format_e              w_format_i,
     input  pf_format_e              mask_format_i,   // and the q mask
+    input  logic                    pilot_i,         // pair holds a pilot, beside w_format_i
     input  foe_factor_t  [POLS-1:0] y_i,
     input  foe_earlier_t [POLS-1:0] earlier_i,       // the symbol before, beside y_i
     input  logic         [POLS-1:0] ring_i,          // inner or outer ring, three cycles after y_i
@@ -34,7 +35,8 @@ module pf_foe_lane
   // piece of the shared multiply, so its flag reaches only the final pick. DP-8-QAM keeps q
   // only where |v|^2 shows two inner points, because the outer ring has no common fourth
   // power. DP-16-QAM keeps q only where both points sit on the inner or the outer ring,
-  // whose phases are odd multiples of 45 degrees.
+  // whose phases are odd multiples of 45 degrees. Every format drops a pair that holds a
+  // pilot once the frame is locked.
   typedef logic signed [MUL_W-1:0] mul_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [SYM_W+PIECE_W:0] piece_t;
@@ -71,6 +73,7 @@ module pf_foe_lane
   logic q_inner_only_q;
   logic q_rings_only_q;
   logic q_wide_q;
+  logic q_pilot_q;
   piece_t v_half;
   conj_terms_t [POLS-1:0] v_terms_q;
   cplx_t [POLS-1:0] v_q;
@@ -94,6 +97,7 @@ module pf_foe_lane
     q_inner_only_q <= w_format_i == FMT_8QAM;
     q_rings_only_q <= w_format_i == FMT_16QAM;
     q_wide_q <= mask_format_i == FMT_16QAM;
+    q_pilot_q <= pilot_i;
   end
 
   assign v_half = piece_t'(pf_half(y_format_q == FMT_16QAM, FOE_V_SHIFT, FOE_V_WIDE_SHIFT));
@@ -108,7 +112,7 @@ module pf_foe_lane
       w_q[o] <= w_next[o];
       outer_q[o] <= pf_outer_pair(w_terms_q[o].re_re, w_terms_q[o].im_im);
       pair_kept_q[o] <= ring_i[o] && earlier_ring_i[o];
-      if ((q_inner_only_q && outer_q[o]) || (q_rings_only_q && !pair_kept_q[o])) begin
+      if (q_pilot_q || (q_inner_only_q && outer_q[o]) || (q_rings_only_q && !pair_kept_q[o])) begin
         q_terms_q[o] <= '0;
       end else begin
         q_terms_q[o] <= pf_square_terms(w_q[o]);

@@ -13,6 +13,10 @@ module pf_pilot
     output logic [P-1:0] pilot_mask_o,
     output logic lock_o,
 
+    output logic frame_valid_o,  // state after the block's last lane, at AT_DEMAP
+    output logic [CTX_W-1:0] frame_ctx_o,
+    output pf_frame_t frame_o,
+
     output logic [CONTEXTS-1:0] locked_o,
     output logic [CONTEXTS-1:0] swapped_o,
     output logic [CONTEXTS-1:0] lock_acquired_o,
@@ -552,6 +556,20 @@ module pf_pilot
     lock_o <= lock_2_q;
   end
 
+  // END-OF-BLOCK STATE
+  // The pilot position is taken from the registered copy of the loop's
+  // result, to keep the adaptation's load off the lock loop. It is zero when
+  // the state is not LOCKED.
+  position_t frame_qp_q;
+
+  always_ff @(posedge clk_i) begin
+    frame_qp_q <= (state_last_q.state == LOCK_LOCKED) ? state_last_q.pilot_pos : '0;
+  end
+
+  assign frame_valid_o = desc_at[LAT_PILOT].valid;
+  assign frame_ctx_o = desc_at[LAT_PILOT].ctx;
+  assign frame_o = '{locked: lock_o, qp: frame_qp_q};
+
   // EVENTS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -582,6 +600,8 @@ module pf_pilot
                            <= 1))
   `PF_ASSERT(HuntOnlyWithPilots, (desc_at[2].valid && !pilots_on) |-> (next.state == LOCK_HUNT))
   `PF_ASSERT_KNOWN(StateKnown, state_q)
+  `PF_ASSERT(FramePilotZero, (frame_valid_o && !frame_o.locked) |-> frame_o.qp == '0)
+  `PF_ASSERT_KNOWN_IF(FrameKnown, frame_o, frame_valid_o)
   `PF_ASSERT_KNOWN_IF(CurrentKnown, current, desc_at[2].valid)
 
 endmodule

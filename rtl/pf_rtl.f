@@ -25,6 +25,7 @@ rtl/pf_adapt.sv
 rtl/pf_cordic.sv
 rtl/pf_foe_input.sv
 rtl/pf_foe_rings.sv
+rtl/pf_foe_mask.sv
 rtl/pf_foe_lane.sv
 rtl/pf_foe_average.sv
 rtl/pf_foe_ramp.sv

@@ -577,13 +577,15 @@ module pf_sched
   // Only valid waits for the ingress level. The other fields are the owner's
   // whatever the level, to keep the level off the wide descriptor fan-out.
   always_comb begin
-    issue_o.valid   = issue;
-    issue_o.ctx     = cur_owner;
-    issue_o.seq     = head_seq_i[cur_owner];
-    issue_o.epoch   = epoch_q[cur_owner];
-    issue_o.gen     = gen_q[cur_owner];
-    issue_o.restart = restart_q[cur_owner];
-    issue_o.cfg     = cfg_q[cur_owner];
+    issue_o.valid     = issue;
+    issue_o.ctx       = cur_owner;
+    issue_o.seq       = head_seq_i[cur_owner];
+    issue_o.epoch     = epoch_q[cur_owner];
+    issue_o.gen       = gen_q[cur_owner];
+    issue_o.restart   = restart_q[cur_owner];
+    issue_o.frame     = '0;  // filled in by the context store
+    issue_o.frame_pos = '0;
+    issue_o.cfg       = cfg_q[cur_owner];
   end
 
   always_comb begin
