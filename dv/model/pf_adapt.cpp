@@ -19,6 +19,10 @@ std::vector<int> rings(int format) {
 
 int64_t ring_radius(int ring, int64_t level) { return shr(ring * level * level, 8); }
 
+Cplx radial_error(const Cplx& y, int64_t radius, int64_t m) {
+  return sat_rnd({y.re * (radius - m), y.im * (radius - m)}, 6, Adapt::CMA_ERR_BITS);
+}
+
 }  // namespace
 
 Adapt::Adapt(const Params& params) : params_(params), gradient_(params.taps) { restart(); }
@@ -35,8 +39,7 @@ Adapt::Mode Adapt::mode(const Config& cfg) const {
 }
 
 Cplx Adapt::cma_error(const Cplx& y, int64_t radius) {
-  const int64_t m = magnitude(y);
-  return {sat(rnd(y.re * (radius - m), 6), 12), sat(rnd(y.im * (radius - m), 6), 12)};
+  return radial_error(y, radius, magnitude(y));
 }
 
 int Adapt::ring(int format, int64_t level, int64_t m) {
@@ -54,13 +57,16 @@ int Adapt::ring(int format, int64_t level, int64_t m) {
 
 Cplx Adapt::radius_error(int format, int64_t level, const Cplx& y) {
   const int64_t m = magnitude(y);
-  const int64_t radius = ring_radius(ring(format, level, m), level);
-  return {sat(rnd(y.re * (radius - m), 6), 12), sat(rnd(y.im * (radius - m), 6), 12)};
+  return radial_error(y, ring_radius(ring(format, level, m), level), m);
 }
 
 Cplx Adapt::dd_error(const Cplx& s, const Cplx& d, int64_t theta) {
   const Cplx eps{d.re - s.re, d.im - s.im};
-  return rot(eps, idx(theta), 12);
+  return rot(eps, idx(theta), DD_ERR_BITS);
+}
+
+int64_t Adapt::step(int64_t gradient, int mu, bool half) {
+  return sat(rnd((half ? 3 : 2) * gradient, mu + 1), DELTA_BITS);
 }
 
 bool Adapt::process(const Config& cfg, int64_t n, const Block& ext, const SymBlock& y,
@@ -100,19 +106,24 @@ bool Adapt::process(const Config& cfg, int64_t n, const Block& ext, const SymBlo
   if ((n + 1) % period != 0) return false;
   periods_ = std::min<int64_t>(periods_ + 1, 4095);
   const bool formed = cfg.adapt_en;
-  if (formed) form(orthogonal, block_mode == DECISION ? cfg.mu_dd : cfg.mu_cma, delta);
+  if (formed) {
+    const bool decision = block_mode == DECISION;
+    const int mu = decision ? cfg.mu_dd : cfg.mu_cma;
+    const bool half = decision ? cfg.mu_dd_half : cfg.mu_cma_half;
+    form(orthogonal, mu, half, delta);
+  }
   gradient_ = TapSet(taps);
   return formed;
 }
 
-void Adapt::form(bool orthogonal, int mu, TapSet& delta) const {
+void Adapt::form(bool orthogonal, int mu, bool half, TapSet& delta) const {
   const int taps = params_.taps;
   delta = TapSet(taps);
   for (int o = 0; o < 2; ++o) {
     for (int i = 0; i < 2; ++i) {
       for (int t = 0; t < taps; ++t) {
         const Cplx& g = gradient_.at(o, i, t);
-        delta.at(o, i, t) = {sat(rnd(g.re, mu), 22), sat(rnd(g.im, mu), 22)};
+        delta.at(o, i, t) = {step(g.re, mu, half), step(g.im, mu, half)};
       }
     }
   }
@@ -122,8 +133,8 @@ void Adapt::form(bool orthogonal, int mu, TapSet& delta) const {
   for (int t = 0; t < taps; ++t) {
     const Cplx& xx = delta.at(0, 0, taps - 1 - t);
     const Cplx& xy = delta.at(0, 1, taps - 1 - t);
-    delta.at(1, 1, t) = {xx.re, sat(-xx.im, 22)};
-    delta.at(1, 0, t) = {sat(-xy.re, 22), xy.im};
+    delta.at(1, 1, t) = {xx.re, sat(-xx.im, DELTA_BITS)};
+    delta.at(1, 0, t) = {sat(-xy.re, DELTA_BITS), xy.im};
   }
 }
 

@@ -8,7 +8,10 @@ namespace pf {
 // CMA, radius-directed and decision-directed errors, gradient accumulation, update formation
 class Adapt {
  public:
-  static const int ADAPT_SYMS = 4;  // S
+  static const int ADAPT_SYMS = 4;     // S
+  static const int DD_ERR_BITS = 12;
+  static const int CMA_ERR_BITS = 16;  // CMA and radius-directed
+  static const int DELTA_BITS = 22;
 
   enum Mode { CMA, RADIUS, DECISION };
 
@@ -28,9 +31,11 @@ class Adapt {
   static int ring(int format, int64_t level, int64_t m);  // in units of L^2
   static Cplx radius_error(int format, int64_t level, const Cplx& y);
   static Cplx dd_error(const Cplx& s, const Cplx& d, int64_t theta);
+  // One update component from its gradient, a step of 2^-mu or 1.5*2^-mu
+  static int64_t step(int64_t gradient, int mu, bool half);
 
  private:
-  void form(bool orthogonal, int mu, TapSet& delta) const;
+  void form(bool orthogonal, int mu, bool half, TapSet& delta) const;
 
   Params params_;
   TapSet gradient_;

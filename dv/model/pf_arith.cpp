@@ -26,7 +26,9 @@ Config Config::decode(uint32_t cfg0, uint32_t cfg1, uint32_t cfg2, uint32_t cfg3
   c.llr_width4 = (cfg0 >> 20) & 0x1;
   c.llr_scale = (cfg0 >> 24) & 0xFF;
   c.upd_log2 = cfg1 & 0x7;
+  c.mu_cma_half = (cfg1 >> 3) & 0x1;
   c.mu_cma = (cfg1 >> 4) & 0x1F;
+  c.mu_dd_half = (cfg1 >> 9) & 0x1;
   c.mu_dd = (cfg1 >> 10) & 0x1F;
   c.adapt_en = (cfg1 >> 15) & 0x1;
   c.cma_periods = (cfg1 >> 16) & 0xFFF;

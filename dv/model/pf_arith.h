@@ -113,7 +113,9 @@ struct Config {
   int llr_scale = 16;
   int upd_log2 = 4;
   int mu_cma = 18;
+  int mu_cma_half = 0;  // step 1.5 * 2^-mu_cma
   int mu_dd = 18;
+  int mu_dd_half = 0;
   int adapt_en = 1;
   int cma_periods = 64;
   int rde = 0;  // radius-directed after CMA
@@ -125,6 +127,12 @@ struct Config {
   static Config decode(uint32_t cfg0, uint32_t cfg1, uint32_t cfg2, uint32_t cfg3);
   int delay() const { return 4 * kUpdateRounds * groups; }
   bool update_legal() const { return (kPending << upd_log2) >= delay(); }
+};
+
+// Pilot state that a tap update carries to the frequency estimate
+struct FrameState {
+  bool locked = false;
+  int position = 0;  // qp
 };
 
 using Block = std::vector<std::vector<Cplx>>;     // [pol][sample], 2P samples

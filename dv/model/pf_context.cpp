@@ -42,18 +42,21 @@ void Context::process(const Config& cfg, int64_t seq, const Block& in) {
 
   // CARRIER RECOVERY
   std::vector<int64_t> phi;
-  const SymBlock z = foe_.process(cfg, y_, phi);
+  const SymBlock z = foe_.process(cfg, n, ffe_.frame(), y_, phi);
   SymBlock d;
   std::vector<std::vector<int64_t>> theta;
   bps_.process(cfg, z, phi, s_, d, theta);
 
   // ADAPTATION
   TapSet delta(params_.taps);
-  if (adapt_.process(cfg, n, ext, y_, s_, d, theta, delta)) ffe_.schedule(n + cfg.delay(), delta);
+  const bool formed = adapt_.process(cfg, n, ext, y_, s_, d, theta, delta);
 
   // FRAME LOCK AND DEMAPPING
   pilot_.process(cfg, s_, w_, pilot_lanes_);
   demap_.pack(cfg, w_, pilot_lanes_);
+
+  // The update leaves with the frame state after the block's last lane.
+  if (formed) ffe_.schedule(n + cfg.delay(), delta, {pilot_.locked(), pilot_.pilot_position()});
 }
 
 void Context::demapper_input(SymBlock& symbols, std::vector<bool>& pilot) const {

@@ -62,7 +62,8 @@ extern "C" int pf_model_update_legal(int groups, int upd_log2) {
 }
 
 // Internal state for reports: 0 locked, 1 swapped, 2 periods ended, 3 slips, 4 pilot position,
-// 5 last block past CMA (LIVE bit 3), 6 largest component of the frequency average >> 8
+// 5 last block past CMA (LIVE bit 3), 6 largest component of the frequency average >> 8,
+// 7 last block pilot-masked in the frequency statistic
 extern "C" int pf_model_probe(int ctx, int item) {
   const pf::Context& c = context(ctx);
   switch (item) {
@@ -76,6 +77,7 @@ extern "C" int pf_model_probe(int ctx, int item) {
       const pf::Cplx& a = c.foe().average();
       return static_cast<int>(std::max(std::llabs(a.re), std::llabs(a.im)) >> 8);
     }
+    case 7: return c.foe().pilot_masked();
     default: return 0;
   }
 }

@@ -10,9 +10,12 @@ void Ffe::restart() {
   store_.at(1, 1, center()).re = int64_t(1) << 20;
   tail_.assign(2, std::vector<Cplx>(params_.taps - 1));
   pending_.clear();
+  frame_ = FrameState();
 }
 
-void Ffe::schedule(int64_t target, const TapSet& delta) { pending_.push_back({target, delta}); }
+void Ffe::schedule(int64_t target, const TapSet& delta, const FrameState& frame) {
+  pending_.push_back({target, delta, frame});
+}
 
 void Ffe::apply_due(int64_t n) {
   for (auto it = pending_.begin(); it != pending_.end();) {
@@ -24,6 +27,7 @@ void Ffe::apply_due(int64_t n) {
       store_.h[k].re = sat(store_.h[k].re + it->delta.h[k].re, 22);
       store_.h[k].im = sat(store_.h[k].im + it->delta.h[k].im, 22);
     }
+    frame_ = it->frame;
     it = pending_.erase(it);
   }
 }

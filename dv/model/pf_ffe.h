@@ -21,11 +21,13 @@ class Ffe {
   explicit Ffe(const Params& params);
 
   void restart();
-  void schedule(int64_t target, const TapSet& delta);
+  void schedule(int64_t target, const TapSet& delta, const FrameState& frame);
   void apply_due(int64_t n);
   void filter(const Block& in, Block& ext, SymBlock& y);
 
   const TapSet& taps() const { return store_; }
+  // Carried by the last update applied in this generation
+  const FrameState& frame() const { return frame_; }
   int center() const { return (params_.taps - 1) / 2; }
   int offset() const { return center() % 2; }
 
@@ -33,12 +35,14 @@ class Ffe {
   struct Pending {
     int64_t target;
     TapSet delta;
+    FrameState frame;
   };
 
   Params params_;
   TapSet store_;
   Block tail_;
   std::deque<Pending> pending_;
+  FrameState frame_;
 };
 
 }  // namespace pf

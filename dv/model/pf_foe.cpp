@@ -20,10 +20,11 @@ int64_t to_signed16(int64_t a) {
 Foe::Foe(const Params& params) : params_(params) { restart(); }
 
 void Foe::restart() {
-  average_ = {};
+  average_ = mean_ = {};
   count_ = 0;
   phase_ = 0;
   frequency_ = 0;
+  pilot_masked_ = false;
   last_[0] = last_[1] = {};
 }
 
@@ -112,17 +113,28 @@ int64_t Foe::frequency_of(int format, int64_t angle) {
   return shr(angle, format == FMT_BPSK ? 1 : 2);
 }
 
-SymBlock Foe::process(const Config& cfg, const SymBlock& y, std::vector<int64_t>& phi) {
+bool Foe::pilot_pair(int period, int64_t first, int lane, int position) {
+  return mod(first + lane - position, period) <= 2;
+}
+
+SymBlock Foe::process(const Config& cfg, int64_t n, const FrameState& frame, const SymBlock& y,
+                      std::vector<int64_t>& phi) {
   const int syms = params_.syms;
+  const int period = cfg.pilot_period;
+  pilot_masked_ = frame.locked && period > 0;
+  // n is not wrapped at 2^16, so this stays the frame position that the pilot count gives.
+  const int64_t first = pilot_masked_ ? mod(n * syms, period) : 0;
 
   // STATISTIC
   Cplx stat;
   Cplx prev[2] = {last_[0], last_[1]};
   for (int k = 0; k < syms; ++k) {
     const Cplx now[2] = {y[0][k], y[1][k]};
-    const Cplx part = term(cfg.format, cfg.sym_level, now, prev);
-    stat.re += part.re;
-    stat.im += part.im;
+    if (!pilot_masked_ || !pilot_pair(period, first, k, frame.position)) {
+      const Cplx part = term(cfg.format, cfg.sym_level, now, prev);
+      stat.re += part.re;
+      stat.im += part.im;
+    }
     prev[0] = now[0];
     prev[1] = now[1];
   }
@@ -134,9 +146,8 @@ SymBlock Foe::process(const Config& cfg, const SymBlock& y, std::vector<int64_t>
   average_.im = average_.im - mean_of(average_.im, cfg.foe_alpha) + stat.im;
   count_ = std::min(count_ + 1, int64_t(1) << 15);
   const int shift = cfg.format == FMT_16QAM ? mean_shift(cfg.foe_alpha, count_) : cfg.foe_alpha;
-  const int64_t mean_re = mean_of(average_.re, shift);
-  const int64_t mean_im = mean_of(average_.im, shift);
-  const int64_t angle = (mean_re == 0 && mean_im == 0) ? 0 : cordic(mean_re, mean_im);
+  mean_ = {mean_of(average_.re, shift), mean_of(average_.im, shift)};
+  const int64_t angle = (mean_.re == 0 && mean_.im == 0) ? 0 : cordic(mean_.re, mean_.im);
   frequency_ = cfg.foe_en ? frequency_of(cfg.format, angle) : 0;
 
   // PHASE RAMP

@@ -11,8 +11,10 @@ class Foe {
   explicit Foe(const Params& params);
 
   void restart();
-  // Returns the derotated symbols z and fills the lane phases phi[k]
-  SymBlock process(const Config& cfg, const SymBlock& y, std::vector<int64_t>& phi);
+  // Returns the derotated symbols z of block n and fills the lane phases phi[k]. The frame state
+  // is the one carried by the last tap update applied at or before the block.
+  SymBlock process(const Config& cfg, int64_t n, const FrameState& frame, const SymBlock& y,
+                   std::vector<int64_t>& phi);
 
   static int64_t cordic(int64_t x, int64_t y);  // signed 16-bit angle
   // Statistic term of one lane with the format's shifts: w of the sum of both polarizations'
@@ -29,16 +31,23 @@ class Foe {
   // blocks have not yet been averaged
   static int mean_shift(int alpha, int64_t count);
   static int64_t frequency_of(int format, int64_t angle);
+  // A lane whose pair holds a pilot, at frame position first + lane, with the pilot at position
+  static bool pilot_pair(int period, int64_t first, int lane, int position);
 
   const Cplx& average() const { return average_; }
+  const Cplx& mean() const { return mean_; }
+  int64_t count() const { return count_; }
   int64_t frequency() const { return frequency_; }
+  bool pilot_masked() const { return pilot_masked_; }  // last block
 
  private:
   Params params_;
   Cplx average_;
+  Cplx mean_;
   int64_t phase_ = 0;
   int64_t count_ = 0;  // blocks averaged, up to 2^15
   int64_t frequency_ = 0;
+  bool pilot_masked_ = false;
   Cplx last_[2];
 };
 

@@ -198,7 +198,7 @@ void test_foe() {
     for (int k = 0; k < 8; ++k) y[0][k] = pattern[format][k % 2];
     Foe foe(params);
     std::vector<int64_t> phi;
-    foe.process(cfg, y, phi);
+    foe.process(cfg, 0, FrameState(), y, phi);
     check_point(foe.average(), expected[format], "block statistic per format");
   }
 
@@ -213,12 +213,12 @@ void test_foe() {
     for (int k = 0; k < 8; ++k) y[0][k] = pattern[FMT_QPSK][k % 2];
     Foe foe(params);
     std::vector<int64_t> phi;
-    foe.process(cfg, y, phi);
+    foe.process(cfg, 0, FrameState(), y, phi);
     check_point(foe.average(), {35, -5}, "average after the restart block");
     SymBlock silent(2, std::vector<Cplx>(8));
-    foe.process(cfg, silent, phi);
+    foe.process(cfg, 0, FrameState(), silent, phi);
     check_point(foe.average(), {31, -4}, "average decays by its own shift");
-    foe.process(cfg, silent, phi);
+    foe.process(cfg, 0, FrameState(), silent, phi);
     check_point(foe.average(), {27, -4}, "average decays by its rounded shift");
     check(Foe::mean_of(-12, 3) == -1 && Foe::mean_of(-13, 3) == -2 && Foe::mean_of(7, 0) == 7,
           "mean rounds half up", -1, Foe::mean_of(-12, 3));
@@ -242,8 +242,200 @@ void test_foe() {
     SymBlock silent(2, std::vector<Cplx>(8));
     Foe foe(params);
     std::vector<int64_t> phi;
-    foe.process(cfg, silent, phi);
+    foe.process(cfg, 0, FrameState(), silent, phi);
     check(foe.frequency() == 0, "zero mean gives zero frequency", 0, foe.frequency());
+  }
+}
+
+// PILOT LANES OF THE FREQUENCY STATISTIC
+// A pair that gives a nonzero term in the format, placed on lane j with zeros around it, so
+// that lane j alone adds to the statistic. Lane 0 pairs with the last symbol of block n - 1.
+Cplx marked_statistic(int format, int period, int64_t n, const FrameState& frame, int lane) {
+  const Cplx now[4] = {{100, 100}, {100, 50}, {128, 128}, {384, 384}};
+  const Cplx before[4] = {{100, 100}, {60, -80}, {128, -128}, {384, -384}};
+  const int pols = format == FMT_BPSK ? 2 : 1;
+  Params params;
+  Config cfg;
+  cfg.format = format;
+  cfg.pilot_period = period;
+  cfg.foe_alpha = 0;
+  Foe foe(params);
+  std::vector<int64_t> phi;
+  SymBlock y(2, std::vector<Cplx>(params.syms));
+  if (lane == 0) {
+    for (int p = 0; p < pols; ++p) y[p][params.syms - 1] = before[format];
+    foe.process(cfg, n - 1, FrameState(), y, phi);
+    y.assign(2, std::vector<Cplx>(params.syms));
+  } else {
+    for (int p = 0; p < pols; ++p) y[p][lane - 1] = before[format];
+  }
+  for (int p = 0; p < pols; ++p) y[p][lane] = now[format];
+  foe.process(cfg, n, frame, y, phi);
+  return foe.average();
+}
+
+// Lanes that add nothing to the statistic of block n, with the pilot at qp
+std::vector<int> masked_lanes(int format, int period, int64_t n, bool locked, int qp) {
+  const Cplx alone[4] = {{765, 0}, {5, -5}, {512, 0}, {205, 0}};
+  std::vector<int> lanes;
+  for (int k = 0; k < Params().syms; ++k) {
+    const Cplx stat = marked_statistic(format, period, n, {locked, qp}, k);
+    if (stat == Cplx{}) {
+      lanes.push_back(k);
+    } else {
+      check_point(stat, alone[format], "statistic of a lane left in");
+    }
+  }
+  return lanes;
+}
+
+void test_foe_pilot_lanes() {
+  struct MaskCase {
+    int period;
+    int64_t n;
+    int qp;
+    std::vector<int> lanes;
+    const char* what;
+  };
+  // P = 32. Lane k of block n sits at frame position (32n + k) mod N.
+  const MaskCase cases[] = {
+      {40, 0, 5, {5, 6, 7}, "qp 5: lanes at qp, qp + 1 and qp + 2"},
+      {40, 0, 0, {0, 1, 2}, "qp 0 in the first block"},
+      {40, 1, 39, {7, 8, 9}, "qp N - 1: positions 39, 0 and 1"},
+      {40, 1, 38, {6, 7, 8}, "qp N - 2: positions 38, 39 and 0"},
+      {40, 1, 0, {8, 9, 10}, "qp 0 after the frame boundary"},
+      {40, 1, 25, {}, "qp 25: no pilot lane in block 1"},
+      {40, 1, 22, {30, 31}, "qp 22: the third lane is in block 2"},
+      {40, 0, 30, {30, 31}, "qp 30: two lanes at the end of block 0"},
+      {40, 1, 30, {0}, "qp 30: the third lane starts block 1"},
+      {40, 2, 30, {6, 7, 8}, "qp 30 in block 2, from position 24"},
+      {64, 1, 63, {31}, "qp 63: the last lane of block 1"},
+      {64, 2, 63, {0, 1}, "qp 63: the first two lanes of block 2"},
+      {64, 2, 62, {0}, "qp 62: one lane of block 2"},
+      {256, 7, 255, {31}, "N 256, qp 255 on the last lane"},
+      {256, 8, 255, {0, 1}, "N 256, qp 255 wraps into block 8"},
+      {256, 3, 100, {4, 5, 6}, "N 256, qp 100"},
+      {256, 11, 100, {4, 5, 6}, "N 256, the same lanes a frame later"},
+      {256, 4, 100, {}, "N 256, a block without pilots"},
+      {40, 65536, 5, {13, 14, 15}, "block 2^16 keeps the frame position"},
+  };
+  const char* names[4] = {"BPSK", "QPSK", "8-QAM", "16-QAM"};
+  char what[160];
+  for (int format = 0; format < 4; ++format) {
+    for (const MaskCase& c : cases) {
+      const std::vector<int> lanes = masked_lanes(format, c.period, c.n, true, c.qp);
+      std::snprintf(what, sizeof what, "%s %s", names[format], c.what);
+      check(lanes == c.lanes, what, c.lanes.empty() ? -1 : c.lanes[0],
+            lanes.empty() ? -1 : lanes[0]);
+      check(lanes.size() == c.lanes.size(), what, c.lanes.size(), lanes.size());
+    }
+    std::snprintf(what, sizeof what, "%s keeps every lane while not locked", names[format]);
+    check(masked_lanes(format, 40, 0, false, 5).empty(), what, 0, 1);
+    std::snprintf(what, sizeof what, "%s keeps every lane without pilots", names[format]);
+    check(masked_lanes(format, 0, 0, true, 5).empty(), what, 0, 1);
+  }
+
+  check(Foe::pilot_pair(40, 32, 7, 39) && Foe::pilot_pair(40, 32, 9, 39) &&
+            !Foe::pilot_pair(40, 32, 10, 39) && !Foe::pilot_pair(40, 32, 6, 39),
+        "pilot pairs of qp 39 at position 32", 1, 0);
+}
+
+// FRAME STATE CARRIED BY THE UPDATES
+void test_update_frame() {
+  Params params;
+  Ffe ffe(params);
+  TapSet delta(params.taps);
+  ffe.schedule(20, delta, {true, 7});
+  ffe.schedule(36, delta, {false, 3});
+  ffe.schedule(52, delta, {true, 39});
+  for (int64_t n = 0; n < 60; ++n) {
+    ffe.apply_due(n);
+    const bool locked = (n >= 20 && n < 36) || n >= 52;
+    const int position = n < 20 ? 0 : (n < 36 ? 7 : (n < 52 ? 3 : 39));
+    check(ffe.frame().locked == locked, "frame state changes at the applying block", locked, n);
+    check(ffe.frame().position == position, "pilot position of the applied update", position,
+          ffe.frame().position);
+  }
+  ffe.restart();
+  check(!ffe.frame().locked, "restart clears the frame state", 0, ffe.frame().locked);
+}
+
+// DP-16-QAM AVERAGE ACROSS THE FIRST PILOT-MASKED BLOCK
+void test_foe_average_runs_on() {
+  // Outer pair (384, -384), (500, 100) on lane 20, never a pilot lane with qp 200 of N 256:
+  // v = (600, 900), w = (-220, 527), q = (-112, -113) every block. With foe_alpha 3 the
+  // average runs (-112, -113), (-210, -212), ... (-437, -441) by block 4. Block 5 is the first
+  // pilot-masked one and takes off rnd(-437, 3) = rnd(-441, 3) = -55 and adds q as any other,
+  // which gives (-494, -499).
+  Params params;
+  const int lane = 20;
+  SymBlock y(2, std::vector<Cplx>(params.syms));
+  y[0][lane - 1] = {384, -384};
+  y[0][lane] = {500, 100};
+  struct Step {
+    bool locked;
+    Cplx average;
+    int64_t count;
+    Cplx mean;
+  };
+  const Step steps[] = {
+      {false, {-112, -113}, 1, {-112, -113}},
+      {false, {-210, -212}, 2, {-105, -106}},
+      {false, {-296, -299}, 3, {-148, -149}},
+      {false, {-371, -375}, 4, {-93, -94}},
+      {false, {-437, -441}, 5, {-109, -110}},
+      {true, {-494, -499}, 6, {-123, -125}},  // first pilot-masked block, no step
+      {true, {-544, -550}, 7, {-136, -137}},
+      {true, {-588, -594}, 8, {-73, -74}},  // shift 3 from eight blocks on
+      {true, {-627, -633}, 9, {-78, -79}},
+      {false, {-661, -667}, 10, {-83, -83}},
+      {true, {-690, -697}, 11, {-86, -87}},  // locked again
+      {true, {-716, -723}, 12, {-89, -90}},
+  };
+  Config cfg;
+  cfg.format = FMT_16QAM;
+  cfg.pilot_period = 256;
+  cfg.foe_alpha = 3;
+  Foe foe(params);
+  std::vector<int64_t> phi;
+  char what[96];
+  for (int n = 0; n < static_cast<int>(sizeof steps / sizeof steps[0]); ++n) {
+    foe.process(cfg, n, {steps[n].locked, 200}, y, phi);
+    std::snprintf(what, sizeof what, "16-QAM average at block %d", n);
+    check_point(foe.average(), steps[n].average, what);
+    std::snprintf(what, sizeof what, "16-QAM count at block %d", n);
+    check(foe.count() == steps[n].count, what, steps[n].count, foe.count());
+    std::snprintf(what, sizeof what, "16-QAM mean at block %d", n);
+    check_point(foe.mean(), steps[n].mean, what);
+    check(foe.pilot_masked() == steps[n].locked, "pilot-masked follows the frame state",
+          steps[n].locked, foe.pilot_masked());
+  }
+
+  // A new generation starts from zero and runs as before: (-296, -299) after three blocks
+  foe.restart();
+  for (int n = 0; n < 3; ++n) foe.process(cfg, n, {n == 2, 200}, y, phi);
+  check_point(foe.average(), {-296, -299}, "16-QAM average after a restart");
+  check(foe.count() == 3, "16-QAM count after a restart", 3, foe.count());
+  check_point(foe.mean(), {-148, -149}, "16-QAM mean after a restart");
+
+  // The other formats keep their average at the first pilot-masked block
+  const char* names[3] = {"BPSK", "QPSK", "8-QAM"};
+  y.assign(2, std::vector<Cplx>(params.syms));
+  y[0][lane - 1] = {60, -80};
+  y[0][lane] = {100, 50};
+  for (int format = FMT_BPSK; format <= FMT_8QAM; ++format) {
+    cfg.format = format;
+    Foe masked(params);
+    Foe plain(params);
+    for (int n = 0; n < 8; ++n) {
+      masked.process(cfg, n, {n >= 5, 200}, y, phi);
+      plain.process(cfg, n, FrameState(), y, phi);
+    }
+    std::snprintf(what, sizeof what, "%s average runs on at the first masked block", names[format]);
+    check(!(plain.average() == Cplx{}), what, 1, 0);
+    check_point(masked.average(), plain.average(), what);
+    std::snprintf(what, sizeof what, "%s count runs on", names[format]);
+    check(masked.count() == 8, what, 8, masked.count());
   }
 }
 
@@ -276,8 +468,92 @@ void test_rings() {
   check_point(Adapt::radius_error(FMT_BPSK, 128, {100, 10}), {39, 4}, "BPSK error, m 39");
   check_point(Adapt::radius_error(FMT_QPSK, 128, {100, -120}), {52, -62}, "QPSK error, m 95");
   check_point(Adapt::radius_error(FMT_8QAM, 100, {-250, 90}), {-449, 162}, "8-QAM error, m 275");
-  check_point(Adapt::radius_error(FMT_16QAM, 128, {2000, 0}), {-2048, 0},
-              "radius error saturates");
+  // m 15625 against ring 18 at 1152, so 2000 * -14473 / 64 is far past 16 bits
+  check_point(Adapt::radius_error(FMT_16QAM, 128, {2000, 0}), {-32768, 0},
+              "radius error saturates at 16 bits");
+  // m 1416 against ring 18: 600 * -264 / 64 = -2475 and -50 * -264 / 64 = 206.25
+  check_point(Adapt::radius_error(FMT_16QAM, 128, {600, -50}), {-2475, 206},
+              "radius error past 12 bits");
+}
+
+// ERROR WIDTHS
+void test_error_widths() {
+  // m 32736 at radius 0 puts both products near -2^20
+  check_point(Adapt::cma_error({2047, 2047}, 0), {-32768, -32768}, "CMA error saturates low");
+  // m 32752: -2048 * -32752 / 64 = 1048064 and 2047 * -32752 / 64 = -1047552
+  check_point(Adapt::cma_error({-2048, 2047}, 0), {32767, -32768}, "CMA error saturates both ways");
+  // m 390 at radius 1000: 300 * 610 / 64 = 2859.375 and -100 * 610 / 64 = -953.125
+  check_point(Adapt::cma_error({300, -100}, 1000), {2859, -953}, "CMA error past 12 bits");
+  // m 0: 32 / 64 and -32 / 64 round half up
+  check_point(Adapt::cma_error({1, -1}, 32), {1, 0}, "CMA error rounds half up");
+
+  // eps = 2176 + j2176 and -2431 + j123 at theta 0
+  check_point(Adapt::dd_error({-2048, -2048}, {128, 128}, 0), {2047, 2047},
+              "decision-directed error saturates at 12 bits");
+  check_point(Adapt::dd_error({2047, 5}, {-384, 128}, 0), {-2048, 123},
+              "decision-directed error saturates low at 12 bits");
+}
+
+// UPDATE STEP
+void test_step() {
+  struct StepCase {
+    int64_t gradient;
+    int mu;
+    bool half;
+    int64_t expected;
+  };
+  const int64_t g31 = int64_t(1) << 31;
+  const int64_t g33 = int64_t(1) << 33;
+  const StepCase cases[] = {
+      {26, 0, false, 26},
+      {26, 0, true, 39},
+      {-88, 0, true, -132},
+      {26, 1, true, 20},  // 19.5
+      {-88, 1, true, -66},
+      {26, 2, true, 10},  // 9.75
+      {-88, 2, true, -33},
+      {26, 3, false, 3},  // 3.25
+      {-88, 3, false, -11},
+      {26, 3, true, 5},     // 4.875
+      {-88, 3, true, -16},  // -16.5
+      {1, 0, true, 2},      // 1.5
+      {-1, 0, true, -1},    // -1.5
+      {1398101, 0, true, 2097151},    // 2097151.5 rounds to 2^21 and saturates
+      {-1398101, 0, true, -2097151},  // -2097151.5
+      {-1398102, 0, true, -2097152},  // -2097153
+      {g31, 31, true, 2},             // 1.5
+      {g33 - 1, 31, true, 6},         // just below 6
+      {g33 - 1, 31, false, 4},
+      {-g33, 12, true, -2097152},  // -1.5 * 2^21
+      {-g33, 12, false, -2097152},
+      {-g33, 13, false, -1048576},
+  };
+  for (const StepCase& c : cases) {
+    const int64_t seen = Adapt::step(c.gradient, c.mu, c.half);
+    char what[96];
+    std::snprintf(what, sizeof what, "step of %lld at mu %d, half %d",
+                  static_cast<long long>(c.gradient), c.mu, c.half);
+    check(seen == c.expected, what, c.expected, seen);
+  }
+
+  // Every mu against the step taken in long double, half up, on gradients of 34 bits and less
+  std::mt19937_64 rng(11);
+  int mismatches = 0;
+  for (int trial = 0; trial < 3000; ++trial) {
+    const int64_t gradient = (static_cast<int64_t>(rng() % uint64_t(2 * g33)) - g33) >> (rng() % 34);
+    for (int mu = 0; mu < 32; ++mu) {
+      for (int half = 0; half < 2; ++half) {
+        const long double scaled =
+            std::ldexp(static_cast<long double>(gradient) * (half ? 1.5L : 1.0L), -mu);
+        const long double rounded =
+            std::min(std::max(std::floor(scaled + 0.5L), -2097152.0L), 2097151.0L);
+        const int64_t seen = Adapt::step(gradient, mu, half);
+        if (seen != static_cast<int64_t>(rounded) && mismatches++ < 8)
+          check(false, "step against long double", static_cast<long long>(rounded), seen);
+      }
+    }
+  }
+  check(mismatches == 0, "steps that differ from long double", 0, mismatches);
 }
 
 // UPDATE DELAY AND PERIOD
@@ -345,6 +621,20 @@ void test_modes() {
   check_point(delta.at(1, 0, 3), {26, -88}, "QPSK Y output adapts on its own");
   check_point(delta.at(1, 1, 3), {0, 0}, "QPSK Y from Y untouched");
 
+  // The half step follows the mode: mu_dd_half here, mu_cma_half in the other two
+  cfg.mu_cma_half = 1;
+  check_point(dd.run(cfg, &formed, &mode).at(0, 0, 3), {26, -88}, "mu_cma_half leaves DD alone");
+  cfg.mu_cma_half = 0;
+  cfg.mu_dd_half = 1;
+  check_point(dd.run(cfg, &formed, &mode).at(0, 0, 3), {39, -132}, "DD half step at mu 0");
+  cfg.mu_dd = 1;
+  check_point(dd.run(cfg, &formed, &mode).at(1, 0, 3), {20, -66}, "DD half step at mu 1");
+  cfg.mu_dd = 3;
+  check_point(dd.run(cfg, &formed, &mode).at(0, 0, 3), {5, -16}, "DD half step at mu 3");
+  cfg.mu_dd_half = 0;
+  check_point(dd.run(cfg, &formed, &mode).at(0, 0, 3), {3, -11}, "DD whole step at mu 3");
+  cfg.mu_dd = 0;
+
   cfg.format = FMT_BPSK;
   delta = dd.run(cfg, &formed, &mode);
   check_point(delta.at(0, 0, 3), {26, -88}, "BPSK X update");
@@ -363,6 +653,16 @@ void test_modes() {
   check_point(delta.at(0, 0, 3), {977, -977}, "radius update with mu_cma");
   check_point(delta.at(1, 0, 3), {977, -977}, "radius update of output Y");
 
+  // G = 1953 - j1954, so 3G / 4 = 1464.75 - j1465.5
+  cfg.mu_dd_half = 1;
+  check_point(radius.run(cfg, &formed, &mode).at(0, 0, 3), {977, -977}, "mu_dd_half leaves RDE alone");
+  cfg.mu_dd_half = 0;
+  cfg.mu_cma_half = 1;
+  delta = radius.run(cfg, &formed, &mode);
+  check_point(delta.at(0, 0, 3), {1465, -1465}, "radius half step with mu_cma_half");
+  check_point(delta.at(1, 0, 3), {1465, -1465}, "radius half step of output Y");
+  cfg.mu_cma_half = 0;
+
   cfg.cma_periods = 1;
   check(radius.run(cfg, &formed, &mode).at(1, 0, 3) == Cplx{0, 0} && mode == Adapt::CMA,
         "CMA before cma_periods", Adapt::CMA, mode);
@@ -380,6 +680,77 @@ void test_modes() {
         Config::decode(0, 1u << 28, 0, 0).rde);
   check(Config::decode(0, 0x0FFFFFFF, 0, 0).rde == 0, "rde clear below bit 28", 0,
         Config::decode(0, 0x0FFFFFFF, 0, 0).rde);
+
+  // CFG1 bit 3 is mu_cma_half and bit 9 mu_dd_half
+  const Config cma_half = Config::decode(0, 1u << 3, 0, 0);
+  check(cma_half.mu_cma_half == 1 && cma_half.mu_dd_half == 0 && cma_half.mu_cma == 0 &&
+            cma_half.upd_log2 == 0,
+        "CFG1 bit 3 alone", 1, cma_half.mu_cma_half);
+  const Config dd_half = Config::decode(0, 1u << 9, 0, 0);
+  check(dd_half.mu_dd_half == 1 && dd_half.mu_cma_half == 0 && dd_half.mu_cma == 0 && dd_half.mu_dd == 0,
+        "CFG1 bit 9 alone", 1, dd_half.mu_dd_half);
+  const Config neither = Config::decode(0, ~0x208u, 0, 0);
+  check(neither.mu_cma_half == 0 && neither.mu_dd_half == 0 && neither.mu_cma == 31 &&
+            neither.mu_dd == 31 && neither.upd_log2 == 7,
+        "CFG1 without bits 3 and 9", 0, neither.mu_cma_half + neither.mu_dd_half);
+  const Config reset = Config::decode(0, 0x00408C44, 0, 0);
+  check(reset.mu_cma == 4 && reset.mu_dd == 3 && !reset.mu_cma_half && !reset.mu_dd_half,
+        "CFG1 reset steps", 4, reset.mu_cma);
+}
+
+// LARGEST GRADIENT
+void test_largest_gradient() {
+  // 64 blocks of 4 adapted symbols, each with the CMA error -32768 - j32768. With x = -128 - j128
+  // on input X every term is 2^23, so G[X][X] = 2^31, and with x = j127 on input Y every term is
+  // -127*2^15 + j127*2^15, so G[X][Y] = -127*2^23 + j127*2^23.
+  Params params;
+  params.syms = 8;
+  params.taps = 7;
+  params.phases = 8;
+  Block ext(2, std::vector<Cplx>(2 * 8 + 6));
+  for (Cplx& x : ext[0]) x = {-128, -128};
+  for (Cplx& x : ext[1]) x = {0, 127};
+  const SymBlock y(2, std::vector<Cplx>(8, Cplx{2047, 2047}));
+  const SymBlock none(2, std::vector<Cplx>(8));
+  const std::vector<std::vector<int64_t>> theta(2, std::vector<int64_t>(8));
+  Config cfg;
+  cfg.upd_log2 = 6;
+  cfg.cma_periods = 1;
+  cfg.cma_radius = 0;
+
+  struct WidthCase {
+    int mu;
+    int half;
+    Cplx xx, xy, yx;  // xx is real, so Y from Y equals it
+  };
+  const WidthCase cases[] = {
+      {12, 1, {786432, 0}, {-390144, 390144}, {390144, 390144}},  // 3 * 2^18, 381 * 2^10
+      {12, 0, {524288, 0}, {-260096, 260096}, {260096, 260096}},  // 2^19, 127 * 2^11
+      {0, 1, {2097151, 0}, {-2097152, 2097151}, {2097151, 2097151}},
+      {26, 1, {48, 0}, {-24, 24}, {24, 24}},  // 381 / 16 = 23.8125
+  };
+  for (const WidthCase& c : cases) {
+    cfg.mu_cma = c.mu;
+    cfg.mu_cma_half = c.half;
+    Adapt adapt(params);
+    TapSet delta(params.taps);
+    int formed_at = -1;
+    for (int n = 0; n < 64; ++n) {
+      if (adapt.process(cfg, n, ext, y, none, none, theta, delta)) formed_at = n;
+    }
+    check(formed_at == 63, "update at the end of the 64-block period", 63, formed_at);
+    char what[96];
+    for (int t = 0; t < params.taps; ++t) {
+      std::snprintf(what, sizeof what, "largest gradient X from X, mu %d, half %d", c.mu, c.half);
+      check_point(delta.at(0, 0, t), c.xx, what);
+      std::snprintf(what, sizeof what, "largest gradient X from Y, mu %d, half %d", c.mu, c.half);
+      check_point(delta.at(0, 1, t), c.xy, what);
+      std::snprintf(what, sizeof what, "Y from Y by orthogonality, mu %d, half %d", c.mu, c.half);
+      check_point(delta.at(1, 1, t), c.xx, what);
+      std::snprintf(what, sizeof what, "Y from X by orthogonality, mu %d, half %d", c.mu, c.half);
+      check_point(delta.at(1, 0, t), c.yx, what);
+    }
+  }
 }
 
 // PHASE SEARCH STEP
@@ -581,6 +952,140 @@ void test_chain() {
   }
 }
 
+// FRAME STATE THROUGH THE UPDATE DELAY
+struct FrameRun {
+  int format = FMT_QPSK;
+  int blocks = 0;
+  int pilots_off = -1;  // blocks [pilots_off, pilots_on) send data at the pilot positions
+  int pilots_on = -1;
+  int adapt_off = -1;   // adapt_en cleared from this block on
+};
+
+// Runs the whole chain and checks every block's statistic, average and mean against the frame
+// state that the test carries itself from each period-ending block to block n + D. Returns the
+// blocks at which the estimate turned pilot-masked, and the last block's lock state.
+std::vector<int> frame_run(const FrameRun& run, bool* locked_at_end) {
+  const Params params;
+  const int syms = params.syms;
+  const int64_t amplitude = 32;
+  const int64_t radius[4] = {64, 128, 555, 845};
+  const int period = 40;
+  Config cfg;
+  cfg.format = run.format;
+  cfg.cma_radius = radius[run.format];
+  cfg.groups = 1;
+  cfg.pilot_period = period;
+  cfg.foe_alpha = 4;
+  const int delay = cfg.delay();
+  const int64_t update_period = int64_t(1) << cfg.upd_log2;
+
+  std::mt19937 rng(3);
+  Context ctx(params);
+  ctx.restart(0);
+  std::vector<std::pair<int64_t, FrameState>> carried;  // (applying block, state)
+  FrameState frame;
+  Cplx average, last[2];
+  int64_t count = 0;
+  std::vector<int> onsets;
+  bool was_masked = false;
+  char what[128];
+  for (int b = 0; b < run.blocks; ++b) {
+    // INPUT
+    const bool pilots = run.pilots_off < 0 || b < run.pilots_off || b >= run.pilots_on;
+    Block in(2, std::vector<Cplx>(2 * syms));
+    for (int k = 0; k < syms; ++k) {
+      const int pos = (b * syms + k) % period;
+      for (int p = 0; p < 2; ++p) {
+        std::vector<int> sent;
+        const Cplx sym = (pilots && pos < 2) ? pilot_symbol(run.format, p, pos, amplitude)
+                                             : data_symbol(run.format, rng(), amplitude, sent);
+        in[p][2 * k] = sym;
+      }
+    }
+    cfg.adapt_en = run.adapt_off < 0 || b < run.adapt_off;
+    ctx.process(cfg, b, in);
+
+    // EXPECTED FRAME STATE
+    for (const auto& entry : carried)
+      if (entry.first == b) frame = entry.second;
+    std::snprintf(what, sizeof what, "format %d block %d pilot-masked", run.format, b);
+    check(ctx.foe().pilot_masked() == frame.locked, what, frame.locked, ctx.foe().pilot_masked());
+    if (frame.locked && !was_masked) onsets.push_back(b);
+    was_masked = frame.locked;
+
+    // EXPECTED STATISTIC
+    const SymBlock& y = ctx.ffe_out();
+    Cplx stat;
+    for (int k = 0; k < syms; ++k) {
+      const int pos = (b * syms + k) % period;
+      const int from_pilot = (pos - frame.position + period) % period;
+      if (frame.locked && (from_pilot == 0 || from_pilot == 1 || from_pilot == 2)) continue;
+      const Cplx now[2] = {y[0][k], y[1][k]};
+      const Cplx prev[2] = {k ? y[0][k - 1] : last[0], k ? y[1][k - 1] : last[1]};
+      const Cplx part = Foe::term(run.format, cfg.sym_level, now, prev);
+      stat.re += part.re;
+      stat.im += part.im;
+    }
+    last[0] = y[0][syms - 1];
+    last[1] = y[1][syms - 1];
+
+    // EXPECTED AVERAGE
+    average.re += stat.re - rnd(average.re, cfg.foe_alpha);
+    average.im += stat.im - rnd(average.im, cfg.foe_alpha);
+    ++count;
+    int shift = cfg.foe_alpha;
+    if (run.format == FMT_16QAM) {
+      shift = 0;
+      while (shift < cfg.foe_alpha && (int64_t(1) << (shift + 1)) <= count) ++shift;
+    }
+    std::snprintf(what, sizeof what, "format %d block %d average", run.format, b);
+    check_point(ctx.foe().average(), average, what);
+    std::snprintf(what, sizeof what, "format %d block %d count", run.format, b);
+    check(ctx.foe().count() == count, what, count, ctx.foe().count());
+    std::snprintf(what, sizeof what, "format %d block %d mean", run.format, b);
+    check_point(ctx.foe().mean(), {rnd(average.re, shift), rnd(average.im, shift)}, what);
+
+    // UPDATE LEAVING WITH THIS BLOCK'S FRAME STATE
+    if ((b + 1) % update_period == 0 && cfg.adapt_en)
+      carried.push_back({b + delay, {ctx.pilot().locked(), ctx.pilot().pilot_position()}});
+  }
+  *locked_at_end = ctx.pilot().locked();
+  return onsets;
+}
+
+void test_frame_lag() {
+  const char* names[4] = {"BPSK", "QPSK", "8-QAM", "16-QAM"};
+  char what[96];
+  for (int format = 0; format < 4; ++format) {
+    // Lock, loss with the pilots off and relock
+    FrameRun run;
+    run.format = format;
+    run.blocks = 260;
+    run.pilots_off = 60;
+    run.pilots_on = 110;
+    bool locked = false;
+    const std::vector<int> onsets = frame_run(run, &locked);
+    std::snprintf(what, sizeof what, "%s masks from two lock onsets", names[format]);
+    check(onsets.size() == 2, what, 2, onsets.size());
+    check(locked, "locked again at the end", 1, locked);
+
+    // adapt_en clear from block 80: the pilot state of block 79's period stays
+    run.blocks = 140;
+    run.pilots_on = 400;
+    run.adapt_off = 80;
+    const std::vector<int> held = frame_run(run, &locked);
+    std::snprintf(what, sizeof what, "%s masks through a loss without updates", names[format]);
+    check(held.size() == 1 && !locked, what, 1, held.size());
+
+    // No update at all: never masked
+    run.adapt_off = 0;
+    run.pilots_off = -1;
+    std::snprintf(what, sizeof what, "%s unmasked with adapt_en clear", names[format]);
+    const std::vector<int> none = frame_run(run, &locked);
+    check(none.empty() && locked, what, 0, none.size());
+  }
+}
+
 }  // namespace
 
 int main() {
@@ -590,12 +1095,19 @@ int main() {
   test_format_codes();
   test_sectors();
   test_foe();
+  test_foe_pilot_lanes();
+  test_update_frame();
+  test_foe_average_runs_on();
   test_rings();
+  test_error_widths();
+  test_step();
   test_update_delay();
   test_modes();
+  test_largest_gradient();
   test_bps();
   test_cordic();
   test_chain();
+  test_frame_lag();
   if (g_failures) {
     std::printf("pf_model_selftest: %d failures\n", g_failures);
     return 1;

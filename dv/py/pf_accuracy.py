@@ -29,6 +29,8 @@ def parser():
     group.add_argument("--upd-log2", type=int, default=4)
     group.add_argument("--mu-cma", type=int, default=7)
     group.add_argument("--mu-dd", type=int, default=4)
+    group.add_argument("--mu-cma-half", action="store_true", help="CMA and radius-directed step 1.5 * 2^-mu_cma")
+    group.add_argument("--mu-dd-half", action="store_true", help="decision-directed step 1.5 * 2^-mu_dd")
     group.add_argument("--cma-periods", type=int, default=16)
     group.add_argument("--foe-alpha", type=int, default=10)
     group.add_argument("--no-foe", action="store_true")
@@ -48,16 +50,17 @@ def parser():
 def settings_of(args):
     return model.Settings(
         format=args.format, syms=args.syms_per_block, taps=args.taps, phases=args.phases, groups=args.groups,
-        upd_log2=args.upd_log2, mu_cma=args.mu_cma, mu_dd=args.mu_dd, cma_periods=args.cma_periods,
-        cma_radius=float(args.cma_radius), sym_level=float(args.sym_level), foe_alpha=args.foe_alpha,
-        foe_en=not args.no_foe, pilot_period=args.pilot_period, rde=args.rde)
+        upd_log2=args.upd_log2, mu_cma=args.mu_cma, mu_dd=args.mu_dd, mu_cma_half=args.mu_cma_half,
+        mu_dd_half=args.mu_dd_half, cma_periods=args.cma_periods, cma_radius=float(args.cma_radius),
+        sym_level=float(args.sym_level), foe_alpha=args.foe_alpha, foe_en=not args.no_foe,
+        pilot_period=args.pilot_period, rde=args.rde)
 
 
 def config_words(args):
     cfg0 = (model.FORMAT_CODE[args.format] | args.groups << 4 | args.pilot_period << 8
             | int(args.llr_width4) << 20 | args.llr_scale << 24)
-    cfg1 = (args.upd_log2 | args.mu_cma << 4 | args.mu_dd << 10 | 1 << 15 | args.cma_periods << 16
-            | int(args.rde) << 28)
+    cfg1 = (args.upd_log2 | int(args.mu_cma_half) << 3 | args.mu_cma << 4 | int(args.mu_dd_half) << 9
+            | args.mu_dd << 10 | 1 << 15 | args.cma_periods << 16 | int(args.rde) << 28)
     cfg2 = args.cma_radius | args.sym_level << 16
     cfg3 = args.foe_alpha | int(not args.no_foe) << 4
     return [cfg0, cfg1, cfg2, cfg3]

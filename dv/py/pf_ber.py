@@ -45,6 +45,8 @@ def parser():
     group.add_argument("--upd-log2", type=int, default=4)
     group.add_argument("--mu-cma", type=float, default=model.Settings.mu_cma)
     group.add_argument("--mu-dd", type=float, default=model.Settings.mu_dd)
+    group.add_argument("--mu-cma-half", action="store_true", help="CMA and radius-directed step 1.5 * 2^-mu_cma")
+    group.add_argument("--mu-dd-half", action="store_true", help="decision-directed step 1.5 * 2^-mu_dd")
     group.add_argument("--cma-periods", type=int, default=model.Settings.cma_periods)
     group.add_argument("--foe-alpha", type=int, default=model.Settings.foe_alpha)
     group.add_argument("--no-foe", action="store_true")
@@ -91,6 +93,7 @@ def run(args):
     settings = model.Settings(
         format=args.format, syms=args.syms_per_block, taps=args.taps, phases=args.phases,
         groups=args.groups, upd_log2=args.upd_log2, mu_cma=args.mu_cma, mu_dd=args.mu_dd,
+        mu_cma_half=args.mu_cma_half, mu_dd_half=args.mu_dd_half,
         adapt_en=not args.no_adapt, cma_periods=args.cma_periods,
         cma_radius=args.cma_radius or model.cma_radius(args.format, level), sym_level=level,
         foe_alpha=args.foe_alpha, foe_en=not args.no_foe, pilot_period=args.pilot_period, rde=args.rde)

@@ -30,6 +30,8 @@ class Settings:
     upd_log2: int = 4
     mu_cma: float = 4
     mu_dd: float = 3
+    mu_cma_half: bool = False   # step 1.5 * 2^-mu_cma
+    mu_dd_half: bool = False
     adapt_en: bool = True
     cma_periods: int = 16
     cma_radius: float = 128.0
@@ -109,6 +111,12 @@ def sector(z, fmt):
     if fmt in HALF_TURN:
         return np.where(z.real >= 0, 0, 2)
     return quadrant(z)
+
+
+def step(cfg, radial):
+    """Tap step of the CMA and radius-directed errors, or of the decision-directed one."""
+    mu, half = (cfg.mu_cma, cfg.mu_cma_half) if radial else (cfg.mu_dd, cfg.mu_dd_half)
+    return (1.5 if half else 1.0) * 2.0 ** -mu
 
 
 def ring_radius(m, fmt, level):
@@ -228,6 +236,8 @@ class Receiver:
         self.tail = np.zeros((2, cfg.taps - 1), complex)
         self.gradient = np.zeros_like(self.taps)
         self.pending = {}
+        self.pending_frame = {}
+        self.frame = (False, 0)     # (locked, qp) carried by the last applied update
         self.block_index = 0
         self.last_output = np.zeros(2, complex)
         self.foe_average = 0.0
@@ -247,28 +257,41 @@ class Receiver:
         windows = windows[:, cfg.centre % 2::2][:, :cfg.syms]     # (input, symbol, tap)
         return FFE_GAIN * np.einsum("oit,ikt->ok", self.taps, windows), windows
 
+    def pilot_pairs(self):
+        """Lanes whose pair holds a pilot, by the frame state of the last applied update."""
+        cfg = self.cfg
+        locked, qp = self.frame
+        if not locked or not cfg.pilot_period:
+            return np.zeros(cfg.syms, bool)
+        position = self.block_index * cfg.syms + np.arange(cfg.syms)
+        return (position - qp) % cfg.pilot_period < 3
+
     def foe(self, y):
         cfg = self.cfg
         previous = np.concatenate([self.last_output[:, None], y[:, :-1]], axis=1)
         self.last_output = y[:, -1].copy()
         v = y * np.conj(previous)
+        kept = ~self.pilot_pairs()
         if cfg.format == "bpsk":
             # Summed over the outputs before the square, v no longer depends on how a unitary
             # filter mixes the two streams, so a CMA output that mixes them keeps the tone.
-            statistic = np.sum(np.sum(v, axis=0) ** 2)
+            statistic = np.sum(np.where(kept, np.sum(v, axis=0) ** 2, 0))
         elif cfg.format == "8qam":
             # Only pairs of inner points have a common fourth power, so the outer ring is left out
             inner = np.abs(v) ** 2 < INNER_PAIR * cfg.sym_level ** 4
-            statistic = np.sum(np.where(inner, v ** 4, 0))
+            statistic = np.sum(np.where(inner & kept, v ** 4, 0))
         elif cfg.format == "16qam":
             # Inner and outer ring points sit at odd multiples of 45 degrees, so their pairs share
             # one fourth power. Pairs with a middle-ring point are left out.
-            def kept(symbols):
+            def ring_kept(symbols):
                 magnitude = np.abs(symbols) ** 2 / cfg.sym_level ** 2
                 return (magnitude < RING_BOUNDS[0]) | (magnitude >= RING_BOUNDS[1])
-            statistic = np.sum(np.where(kept(y) & kept(previous), v ** 4, 0))
+            statistic = np.sum(np.where(ring_kept(y) & ring_kept(previous) & kept, v ** 4, 0))
         else:
-            statistic = np.sum(v ** cfg.power)
+            statistic = np.sum(np.where(kept, v ** cfg.power, 0))
+
+        self.pilot_masked = self.frame[0] and bool(cfg.pilot_period)
+        self.statistic = statistic
         self.foe_average += (statistic - self.foe_average) / 2 ** cfg.foe_alpha
         frequency = np.angle(self.foe_average) / cfg.power if cfg.foe_en else 0.0
         phase = self.carrier + frequency * np.arange(1, cfg.syms + 1)
@@ -314,16 +337,17 @@ class Receiver:
 
         n = self.block_index
         if (n + 1) % cfg.period:
-            return
+            return None
+        target = None
         if cfg.adapt_en:
-            mu = cfg.mu_cma if cma or cfg.rde else cfg.mu_dd
-            delta = self.gradient * 2.0 ** -(mu + 20)
+            delta = self.gradient * step(cfg, cma or cfg.rde) * 2.0 ** -20
             if constrained:
                 delta[1, 1] = np.conj(delta[0, 0, ::-1])
                 delta[1, 0] = -np.conj(delta[0, 1, ::-1])
             target = n + cfg.delay
             self.pending[target] = self.pending.get(target, 0) + delta
         self.gradient = np.zeros_like(self.taps)
+        return target
 
     def block(self, samples):
         """One ingress block (2, 2P) in ADC units. Returns the lanes of its output."""
@@ -331,13 +355,14 @@ class Receiver:
         n = self.block_index
         if n in self.pending:
             self.taps += self.pending.pop(n)
+            self.frame = self.pending_frame.pop(n)
         cma = n // cfg.period < cfg.cma_periods
 
         y, windows = self.ffe(samples)
         z, phi = self.foe(y)
         s, bps_angle = self.bps(z)
         theta = phi + bps_angle
-        self.adapt(y, s, theta, windows, cma)
+        target = self.adapt(y, s, theta, windows, cma)
 
         output = s.copy()
         removed = np.zeros(cfg.syms, bool)
@@ -347,7 +372,13 @@ class Receiver:
             for k in range(cfg.syms):
                 output[0, k], output[1, k], removed[k] = self.lock.lane(s[0, k], s[1, k], tuple(quadrants[k]))
                 locked[k] = self.lock.state == LOCKED
+
+        # The update leaves with the frame state after the block's last lane
+        if target is not None:
+            state = self.lock is not None and self.lock.state == LOCKED
+            self.pending_frame[target] = (state, getattr(self.lock, "pilot", 0))
         self.block_index += 1
         return {"y": y, "s": s, "output": output, "removed": removed, "locked": locked,
                 "metrics": metrics(output, cfg.format, cfg.sym_level), "cma": cma,
-                "frequency": np.angle(self.foe_average) / cfg.power}
+                "frequency": np.angle(self.foe_average) / cfg.power, "statistic": self.statistic,
+                "average": self.foe_average, "pilot_masked": self.pilot_masked}

@@ -20,15 +20,16 @@ FORMATS = {
 }
 # Receiver settings per format and share. On one group the update period is
 # 4 blocks, with both steps two lower and four times the CMA periods, so that
-# the taps follow 100 kHz SOP rotation. On eight groups DP-16-QAM takes a CMA
-# step one lower than on one group, because the 96-block delay makes 7
-# unstable. Every run uses the frequency estimate. The engine runs of
-# dv/tests.mk use the same settings.
+# the taps follow 100 kHz SOP rotation. On eight groups DP-16-QAM takes both
+# steps with the half bit (1.5 * 2^-8 and 1.5 * 2^-4), because with the
+# 96-block delay 2^-7 makes the CMA loop ring and 2^-8 leaves it short of the
+# decision-directed hand-over. Every run uses the frequency estimate. The
+# engine runs of dv/tests.mk use the same settings.
 RECEIVER = {
     ("qpsk", 1): "--upd-log2 2 --mu-cma 2 --mu-dd 1 --cma-periods 256",
     ("qpsk", 8): "--upd-log2 4 --mu-cma 4 --mu-dd 3 --cma-periods 64",
     ("16qam", 1): "--upd-log2 2 --mu-cma 5 --mu-dd 2 --cma-periods 256",
-    ("16qam", 8): "--upd-log2 4 --mu-cma 8 --mu-dd 4 --cma-periods 64",
+    ("16qam", 8): "--upd-log2 4 --mu-cma 8 --mu-cma-half --mu-dd 4 --mu-dd-half --cma-periods 64",
 }
 
 

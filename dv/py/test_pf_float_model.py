@@ -76,6 +76,124 @@ check("recommended CMA radii", [round(model.cma_radius(f, level)) for f in model
 m = np.array([10.0, 128.0, 383.0, 384.0, 385.0, 1000.0])
 check("16qam rings, smaller on a tie", np.allclose(model.ring_radius(m, "16qam", level), [128, 128, 128, 128, 640, 1152]))
 
+# TAP STEP
+def first_updates(**halves):
+    """Updates formed by block 0, in CMA, and block 1, decision-directed, on one period per block."""
+    settings = model.Settings(format="qpsk", syms=8, groups=1, upd_log2=0, cma_periods=1, mu_cma=4, mu_dd=3,
+                              **halves)
+    receiver = model.Receiver(settings)
+    noise = np.random.default_rng(5).normal(0, 30, (2, 2, 16, 2))
+    for samples in noise[..., 0] + 1j * noise[..., 1]:
+        receiver.block(samples)
+    return [receiver.pending[settings.delay + n] for n in range(2)]
+
+
+whole = first_updates()
+cma_half = first_updates(mu_cma_half=True)
+dd_half = first_updates(mu_dd_half=True)
+check("updates formed in both modes", all(np.any(update != 0) for update in whole))
+check("mu_cma_half takes 1.5 times the CMA step", np.allclose(cma_half[0], 1.5 * whole[0])
+      and np.array_equal(cma_half[1], whole[1]))
+check("mu_dd_half takes 1.5 times the DD step", np.allclose(dd_half[1], 1.5 * whole[1])
+      and np.array_equal(dd_half[0], whole[0]))
+check("half step at mu 0 and 7", model.step(model.Settings(mu_dd=0, mu_dd_half=True), False) == 1.5
+      and model.step(model.Settings(mu_cma=7, mu_cma_half=True), True) == 1.5 / 128)
+check("radius-directed takes the CMA step", model.step(model.Settings(mu_cma=5, mu_dd=2), True) == 2.0 ** -5)
+
+# PILOT LANES OF THE FREQUENCY STATISTIC
+def pilot_lanes(period, n, qp, locked=True):
+    receiver = model.Receiver(model.Settings(syms=32, pilot_period=period))
+    receiver.block_index, receiver.frame = n, (locked, qp)
+    return list(np.flatnonzero(receiver.pilot_pairs()))
+
+
+check("pilot lanes at qp, qp + 1 and qp + 2", pilot_lanes(40, 0, 5) == [5, 6, 7])
+check("pilot lanes of qp N - 1 across the frame boundary", pilot_lanes(40, 1, 39) == [7, 8, 9])
+check("pilot lanes of qp N - 2", pilot_lanes(40, 1, 38) == [6, 7, 8])
+check("pilot pair split over blocks 0 and 1", pilot_lanes(40, 0, 30) == [30, 31] and pilot_lanes(40, 1, 30) == [0])
+check("qp 63 of N 64 wraps into the next block", pilot_lanes(64, 1, 63) == [31] and pilot_lanes(64, 2, 63) == [0, 1])
+check("no pilot lanes while not locked", pilot_lanes(40, 0, 5, locked=False) == [])
+check("no pilot lanes without pilots", pilot_lanes(0, 0, 5) == [])
+
+
+def unit_statistic(fmt, locked):
+    """Statistic of a block of ones on both outputs after a silent one, qp 5 when locked."""
+    receiver = model.Receiver(model.Settings(format=fmt, syms=32, pilot_period=40))
+    receiver.frame = (locked, 5)
+    receiver.foe(np.ones((2, 32), complex))
+    return receiver.statistic
+
+
+# Lane 0 pairs with the silent block, so 31 lanes add 4 (DP-BPSK, the pair sum squared) or 2 (two
+# outputs), and lanes 5 to 7 are left out when locked
+check("bpsk pair sum left out on pilot lanes", [unit_statistic("bpsk", on) for on in (True, False)] == [112, 124])
+check("qpsk both outputs left out on pilot lanes", [unit_statistic("qpsk", on) for on in (True, False)] == [56, 62])
+
+
+def silent_averages(fmt, locks):
+    """Average after silent blocks with the given lock states, from -10 + 6j at foe_alpha 2."""
+    receiver = model.Receiver(model.Settings(format=fmt, syms=32, pilot_period=40, foe_alpha=2))
+    receiver.foe_average = -10 + 6j
+    averages = []
+    for locked in locks:
+        receiver.frame = (locked, 5)
+        receiver.foe(np.zeros((2, 32), complex))
+        averages.append(receiver.foe_average)
+    return averages
+
+
+# A silent block keeps three quarters of the average in every format, masked or not
+for fmt in model.FORMATS:
+    check(f"{fmt} average runs on at the first masked block",
+          np.allclose(silent_averages(fmt, [False, True, True]), [-7.5 + 4.5j, -5.625 + 3.375j, -4.21875 + 2.53125j]))
+
+
+def frame_run(fmt, blocks, adapt_off=None):
+    """Noiseless symbols with pilots at frame positions 0 and 1, through the whole receiver."""
+    settings = model.Settings(format=fmt, syms=32, groups=1, pilot_period=40, cma_radius=model.cma_radius(fmt, 128),
+                              mu_cma=18, mu_dd=18, cma_periods=64)
+    receiver = model.Receiver(settings)
+    generator = np.random.default_rng(4)
+    grid = {"bpsk": [[1, 0]], "qpsk": [[1, 1]], "8qam": [[1, 1], [3, 1]],
+            "16qam": [[1, 1], [3, 1], [1, 3], [3, 3]]}[fmt]
+    corner = complex(*grid[-1])
+    carried, frame, results, lock_after = {}, (False, 0), [], []
+    for b in range(blocks):
+        samples = np.zeros((2, 64), complex)
+        for k in range(32):
+            pos = (b * 32 + k) % 40
+            for p in range(2):
+                if pos < 2:
+                    point = corner if p == 0 or pos == 0 else -corner
+                else:
+                    re, im = grid[generator.integers(len(grid))]
+                    point = complex(re * generator.choice([-1, 1]), im * generator.choice([-1, 1]))
+                samples[p, 2 * k] = 32 * point
+        receiver.cfg.adapt_en = adapt_off is None or b < adapt_off
+        result = receiver.block(samples)
+        frame = carried.pop(b, frame)
+        result["expected_masked"] = frame[0]
+        results.append(result)
+        lock_after.append(receiver.lock.state == model.LOCKED)
+        if (b + 1) % settings.period == 0 and receiver.cfg.adapt_en:
+            carried[b + settings.delay] = (lock_after[-1], receiver.lock.pilot)
+    return results, lock_after
+
+
+for fmt in model.FORMATS:
+    results, lock_after = frame_run(fmt, 60)
+    masked = [r["pilot_masked"] for r in results]
+    onset = masked.index(True) if True in masked else None
+    first_locked_end = next(b for b in range(15, 60, 16) if lock_after[b])
+    check(f"{fmt} masked from block {onset}, {first_locked_end} + D", onset == first_locked_end + 12
+          and masked == [r["expected_masked"] for r in results])
+    before = results[onset - 1]["average"]
+    expected = before + (results[onset]["statistic"] - before) / 2 ** model.Settings.foe_alpha
+    check(f"{fmt} average runs on at block {onset}",
+          np.isclose(results[onset]["average"], expected) and not np.isclose(results[onset - 1]["average"], 0))
+    results, _ = frame_run(fmt, 60, adapt_off=0)
+    check(f"{fmt} unmasked with adapt_en clear", not any(r["pilot_masked"] for r in results))
+
 # LABELS AGAINST THE GENERATOR
 for fmt in model.FORMATS:
     k = channel.BITS_PER_SYMBOL[fmt]
