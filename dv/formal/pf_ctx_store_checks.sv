@@ -52,17 +52,24 @@ module pf_ctx_store_checks
   // with their target number is issued, which takes every matching one.
   // A restart block starts from the initial taps and drops the list, and an
   // update whose target has passed is dropped without being applied. An
-  // update does not reach a block issued in its own cycle.
+  // update does not reach a block issued in its own cycle. A block takes the
+  // frame state of the last update applied at or before it, and its frame
+  // position is worked out from its block count.
   tap_store_t [ CONTEXTS-1:0]                         model_q;
   logic       [ CONTEXTS-1:0][PENDING-1:0]            wait_valid_q;
   logic       [ CONTEXTS-1:0][PENDING-1:0][GEN_W-1:0] wait_gen_q;
   logic       [ CONTEXTS-1:0][PENDING-1:0][SEQ_W-1:0] wait_target_q;
   tap_store_t [ CONTEXTS-1:0][PENDING-1:0]            wait_delta_q;
+  pf_frame_t  [ CONTEXTS-1:0][PENDING-1:0]            wait_frame_q;
+  pf_frame_t  [ CONTEXTS-1:0]                         model_frame_q;
+  logic       [ CONTEXTS-1:0][     31:0]              model_blocks_q;  // since the restart block
   logic       [ CONTEXTS-1:0]                         seen_q;
   logic       [ CONTEXTS-1:0][  SEQ_W-1:0]            last_seq_q;
   logic       [ CONTEXTS-1:0][  GEN_W-1:0]            last_gen_q;
   logic       [LAT_STORE-1:0]                         expect_valid_q;
   tap_store_t [LAT_STORE-1:0]                         expect_q;
+  pf_frame_t  [LAT_STORE-1:0]                         expect_frame_q;
+  logic       [LAT_STORE-1:0][PERIOD_W-1:0]           expect_position_q;
   logic                                               list_full;
   logic                                               update_late;
   logic                                               update_order;
@@ -76,11 +83,17 @@ module pf_ctx_store_checks
       expect_valid_q <= '0;
     end else begin
       tap_store_t taps;
+      pf_frame_t frame;
+      logic [31:0] blocks;
+      logic [PERIOD_W-1:0] position;
       logic [CONTEXTS-1:0][PENDING-1:0] valid;
       int slot;
 
-      valid = wait_valid_q;
-      slot  = 0;
+      valid    = wait_valid_q;
+      slot     = 0;
+      frame    = '0;
+      blocks   = '0;
+      position = '0;
 
       if (update_i.valid) begin
         for (int k = PENDING - 1; k >= 0; k--) begin
@@ -91,6 +104,7 @@ module pf_ctx_store_checks
           wait_gen_q[update_i.ctx][slot]    <= update_i.gen;
           wait_target_q[update_i.ctx][slot] <= update_i.target;
           wait_delta_q[update_i.ctx][slot]  <= update_i.delta;
+          wait_frame_q[update_i.ctx][slot]  <= update_i.frame;
         end
       end
 
@@ -102,7 +116,9 @@ module pf_ctx_store_checks
           end
           valid[issue_i.ctx] = '0;
         end else begin
-          taps = model_q[issue_i.ctx];
+          taps   = model_q[issue_i.ctx];
+          frame  = model_frame_q[issue_i.ctx];
+          blocks = model_blocks_q[issue_i.ctx] + 32'd1;
           for (int k = 0; k < PENDING; k++) begin
             if (wait_valid_q[issue_i.ctx][k] && (wait_gen_q[issue_i.ctx][k] == issue_i.gen) &&
                 (wait_target_q[issue_i.ctx][k] == issue_i.seq)) begin
@@ -116,6 +132,7 @@ module pf_ctx_store_checks
                   end
                 end
               end
+              frame = wait_frame_q[issue_i.ctx][k];
               valid[issue_i.ctx][k] = 1'b0;
             end else if (wait_valid_q[issue_i.ctx][k] &&
                          ((wait_gen_q[issue_i.ctx][k] != issue_i.gen) ||
@@ -126,15 +143,22 @@ module pf_ctx_store_checks
             end
           end
         end
-        model_q[issue_i.ctx]    <= taps;
-        seen_q[issue_i.ctx]     <= 1'b1;
-        last_seq_q[issue_i.ctx] <= issue_i.seq;
-        last_gen_q[issue_i.ctx] <= issue_i.gen;
+        if (issue_i.cfg.pilot_period != '0) begin
+          position = PERIOD_W'((64'(blocks) * 64'(P)) % 64'(issue_i.cfg.pilot_period));
+        end
+        model_q[issue_i.ctx]        <= taps;
+        model_frame_q[issue_i.ctx]  <= frame;
+        model_blocks_q[issue_i.ctx] <= blocks;
+        seen_q[issue_i.ctx]         <= 1'b1;
+        last_seq_q[issue_i.ctx]     <= issue_i.seq;
+        last_gen_q[issue_i.ctx]     <= issue_i.gen;
       end
 
-      wait_valid_q   <= valid;
-      expect_valid_q <= {expect_valid_q[LAT_STORE-2:0], issue_i.valid};
-      expect_q       <= {expect_q[LAT_STORE-2:0], taps};
+      wait_valid_q      <= valid;
+      expect_valid_q    <= {expect_valid_q[LAT_STORE-2:0], issue_i.valid};
+      expect_q          <= {expect_q[LAT_STORE-2:0], taps};
+      expect_frame_q    <= {expect_frame_q[LAT_STORE-2:0], frame};
+      expect_position_q <= {expect_position_q[LAT_STORE-2:0], position};
     end
   end
 
@@ -211,6 +235,21 @@ module pf_ctx_store_checks
     end
   end
 
+  // DESCRIPTOR
+  // The store fills in the frame state and position and passes every other
+  // field through.
+  pf_desc_t desc_body;
+  pf_desc_t issue_body;
+
+  always_comb begin
+    desc_body            = desc_o;
+    desc_body.frame      = '0;
+    desc_body.frame_pos  = '0;
+    issue_body           = issue_i;
+    issue_body.frame     = '0;
+    issue_body.frame_pos = '0;
+  end
+
   // PENDING RING
   // Each context's entries are one run of the ring from the read pointer to
   // the write pointer, all of the generation last checked, with targets
@@ -260,7 +299,9 @@ module pf_ctx_store_checks
   `PF_ASSERT(store_update_order_a, !update_order)
   `PF_ASSERT(store_update_target_a, update_current |-> update_target_ok)
   `PF_ASSERT(store_desc_delay_a, desc_o.valid == expect_valid_q[LAT_STORE-1])
-  `PF_ASSERT(store_desc_a, desc_o.valid |-> (desc_o == $past(issue_i, LAT_STORE)))
+  `PF_ASSERT(store_desc_a, desc_o.valid |-> (desc_body == $past(issue_body, LAT_STORE)))
   `PF_ASSERT(store_taps_a, desc_o.valid |-> (taps_o == expect_taps))
+  `PF_ASSERT(store_frame_a, desc_o.valid |-> (desc_o.frame == expect_frame_q[LAT_STORE-1]))
+  `PF_ASSERT(store_frame_pos_a, desc_o.valid |-> (desc_o.frame_pos == expect_position_q[LAT_STORE-1]))
 
 endmodule

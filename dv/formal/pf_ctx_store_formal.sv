@@ -16,23 +16,42 @@ module pf_ctx_store_formal
     input logic                  issue_restart_i,
     input logic [   SHARE_W-1:0] issue_groups_i,
     input logic [UPD_LOG2_W-1:0] issue_upd_log2_i,
+    input logic [  PERIOD_W-1:0] issue_period_i,
     // update
     input logic                  update_valid_i,
     input logic [     CTX_W-1:0] update_ctx_i,
     input logic [FREE_GEN_W-1:0] update_gen_i,
     input logic [     NUM_W-1:0] update_target_i,
     input logic                  track_a_i,
-    input logic                  track_b_i
+    input logic                  track_b_i,
+    input pf_frame_t             track_frame_i
 );
 
   localparam int unsigned MARGIN = 4;  // update write to target issue, in cycles
   localparam int unsigned PTR_W = $clog2(PENDING);
   localparam logic signed [TAP_STORE_W-1:0] TapUnit = TAP_STORE_W'(1) << TAP_GUARD;
 
+  typedef logic [PERIOD_W-1:0] position_t;
+
   function automatic logic seq_after(input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b);
     logic [SEQ_W-1:0] diff;
     diff = a - b;
     return !diff[SEQ_W-1] && (diff != '0);
+  endfunction
+
+  // Frame position of the block after one at the given position
+  function automatic position_t position_step(input position_t position, input position_t period);
+    if (period == '0) return '0;
+    if (32'(position) + P >= 32'(period)) return PERIOD_W'(32'(position) + P - 32'(period));
+    return PERIOD_W'(32'(position) + P);
+  endfunction
+
+  function automatic logic period_legal(input position_t period);
+    return (period == '0) || ((32'(period) >= PERIOD_MIN) && (32'(period) <= PERIOD_MAX));
+  endfunction
+
+  function automatic logic position_in_range(input position_t position, input position_t period);
+    return (period == '0) ? (position == '0) : (position < period);
   endfunction
 
   // STIMULUS
@@ -44,7 +63,9 @@ module pf_ctx_store_formal
   // Every delta is zero except those of the two tracked updates, which add
   // one multiplier step to the real (A) or imaginary (B) part of tap 0 of
   // the X to X filter. That tap starts at zero, so its value at the output
-  // counts how often each tracked update reached the block's taps.
+  // counts how often each tracked update reached the block's taps. Likewise
+  // only the tracked updates carry a frame state other than zero, chosen
+  // freely when they are written.
   pf_desc_t   issue;
   pf_update_t update;
   logic       take_a;
@@ -61,6 +82,7 @@ module pf_ctx_store_formal
     issue.cfg.groups   = issue_groups_i;
     issue.cfg.delay    = DELAY_W'(update_delay(issue_groups_i));
     issue.cfg.upd_log2 = issue_upd_log2_i;
+    issue.cfg.pilot_period = issue_period_i;
 
     update             = '0;
     update.valid       = update_valid_i;
@@ -69,9 +91,11 @@ module pf_ctx_store_formal
     update.target      = SEQ_W'(update_target_i);
     if (take_a) begin
       update.delta[0][0][0].re = TapUnit;
+      update.frame             = track_frame_i;
     end
     if (take_b) begin
       update.delta[0][0][0].im = TapUnit;
+      update.frame             = track_frame_i;
     end
   end
 
@@ -114,12 +138,17 @@ module pf_ctx_store_formal
   logic [CONTEXTS-1:0][(1<<GEN_W)-1:0] used_gen_q;
   logic [CONTEXTS-1:0][   SHARE_W-1:0] groups_q;
   logic [CONTEXTS-1:0][UPD_LOG2_W-1:0] upd_log2_q;
+  position_t [CONTEXTS-1:0]            period_q;
+  position_t [CONTEXTS-1:0]            last_position_q;
   logic [CONTEXTS-1:0]                 wrote_q;
   logic [CONTEXTS-1:0][     GEN_W-1:0] wrote_gen_q;
   logic [CONTEXTS-1:0][     SEQ_W-1:0] last_target_q;
   logic                                current;  // update of the generation in issue
+  position_t                           issue_position;
 
   assign current = seen_q[update_ctx_i] && (update.gen == last_gen_q[update_ctx_i]);
+  assign issue_position = issue_restart_i ? '0 :
+      position_step(last_position_q[issue_ctx_i], issue_period_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -129,6 +158,8 @@ module pf_ctx_store_formal
       used_gen_q    <= '0;
       groups_q      <= '0;
       upd_log2_q    <= '0;
+      period_q      <= '0;
+      last_position_q <= '0;
       wrote_q       <= '0;
       wrote_gen_q   <= '0;
       last_target_q <= '0;
@@ -140,6 +171,8 @@ module pf_ctx_store_formal
         used_gen_q[issue_ctx_i][issue.gen] <= 1'b1;
         groups_q[issue_ctx_i]              <= issue_groups_i;
         upd_log2_q[issue_ctx_i]            <= issue_upd_log2_i;
+        period_q[issue_ctx_i]              <= issue_period_i;
+        last_position_q[issue_ctx_i]       <= issue_position;
       end
       if (update_valid_i && current) begin
         wrote_q[update_ctx_i]       <= 1'b1;
@@ -188,11 +221,13 @@ module pf_ctx_store_formal
       assume (issue_restart_i || ((issue.gen == last_gen_q[issue_ctx_i]) &&
                                   (issue.seq == last_seq_q[issue_ctx_i] + SEQ_W'(1)) &&
                                   (issue_groups_i == groups_q[issue_ctx_i]) &&
-                                  (issue_upd_log2_i == upd_log2_q[issue_ctx_i])));
+                                  (issue_upd_log2_i == upd_log2_q[issue_ctx_i]) &&
+                                  (issue_period_i == period_q[issue_ctx_i])));
       // Committed settings are legal
       assume ((issue_groups_i != '0) && (32'(issue_groups_i) <= GROUPS));
       assume (32'(issue_upd_log2_i) <= UPD_LOG2_MAX);
       assume ((PENDING << issue_upd_log2_i) >= update_delay(issue_groups_i));
+      assume (period_legal(issue_period_i));
       // The target block comes at least four cycles after its update
       assume (!issue_too_soon);
     end
@@ -227,11 +262,15 @@ module pf_ctx_store_formal
   logic [CTX_W-1:0] a_ctx_q;
   logic [GEN_W-1:0] a_gen_q;
   logic [SEQ_W-1:0] a_target_q;
+  pf_frame_t        a_frame_q;
+  logic [SEQ_W-1:0] a_span_q;  // update period of its generation
   logic             b_q;
   logic             b_current_q;  // of the generation in issue when written
   logic [CTX_W-1:0] b_ctx_q;
   logic [GEN_W-1:0] b_gen_q;
   logic [SEQ_W-1:0] b_target_q;
+  pf_frame_t        b_frame_q;
+  logic [SEQ_W-1:0] b_span_q;
 
   assign take_a = update_valid_i && track_a_i && !a_q;
   assign take_b = update_valid_i && track_b_i && !b_q && !take_a;
@@ -243,11 +282,15 @@ module pf_ctx_store_formal
       a_ctx_q     <= '0;
       a_gen_q     <= '0;
       a_target_q  <= '0;
+      a_frame_q   <= '0;
+      a_span_q    <= '0;
       b_q         <= 1'b0;
       b_current_q <= 1'b0;
       b_ctx_q     <= '0;
       b_gen_q     <= '0;
       b_target_q  <= '0;
+      b_frame_q   <= '0;
+      b_span_q    <= '0;
     end else begin
       if (take_a) begin
         a_q         <= 1'b1;
@@ -255,6 +298,8 @@ module pf_ctx_store_formal
         a_ctx_q     <= update_ctx_i;
         a_gen_q     <= update.gen;
         a_target_q  <= update.target;
+        a_frame_q   <= track_frame_i;
+        a_span_q    <= SEQ_W'(1) << upd_log2_q[update_ctx_i];
       end
       if (take_b) begin
         b_q         <= 1'b1;
@@ -262,18 +307,23 @@ module pf_ctx_store_formal
         b_ctx_q     <= update_ctx_i;
         b_gen_q     <= update.gen;
         b_target_q  <= update.target;
+        b_frame_q   <= track_frame_i;
+        b_span_q    <= SEQ_W'(1) << upd_log2_q[update_ctx_i];
       end
     end
   end
 
   // DESCRIPTOR DELAY
-  pf_desc_t [LAT_STORE-1:0] issue_q;
+  pf_desc_t  [LAT_STORE-1:0] issue_q;
+  position_t [LAT_STORE-1:0] position_line_q;  // frame position of each block
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issue_q <= '0;
+      issue_q    <= '0;
+      position_line_q <= '0;
     end else begin
-      issue_q <= {issue_q[LAT_STORE-2:0], issue};
+      issue_q    <= {issue_q[LAT_STORE-2:0], issue};
+      position_line_q <= {position_line_q[LAT_STORE-2:0], issue_position};
     end
   end
 
@@ -287,6 +337,10 @@ module pf_ctx_store_formal
   logic [CONTEXTS-1:0]            merged_q;
   logic [CONTEXTS-1:0][GEN_W-1:0] merged_gen_q;
   logic [CONTEXTS-1:0][SEQ_W-1:0] merged_seq_q;
+  position_t [CONTEXTS-1:0]       checked_position_q;
+  position_t [CONTEXTS-1:0]       checked_period_q;
+  position_t [CONTEXTS-1:0]       merged_position_q;
+  position_t [CONTEXTS-1:0]       merged_period_q;
   logic                           a_reg_q;
   logic                           b_reg_q;
 
@@ -298,6 +352,10 @@ module pf_ctx_store_formal
       merged_q      <= '0;
       merged_gen_q  <= '0;
       merged_seq_q  <= '0;
+      checked_position_q <= '0;
+      checked_period_q <= '0;
+      merged_position_q <= '0;
+      merged_period_q <= '0;
       a_reg_q       <= 1'b0;
       b_reg_q       <= 1'b0;
     end else begin
@@ -305,11 +363,15 @@ module pf_ctx_store_formal
         checked_q[issue_q[1].ctx]     <= 1'b1;
         checked_gen_q[issue_q[1].ctx] <= issue_q[1].gen;
         checked_seq_q[issue_q[1].ctx] <= issue_q[1].seq;
+        checked_position_q[issue_q[1].ctx] <= position_line_q[1];
+        checked_period_q[issue_q[1].ctx] <= issue_q[1].cfg.pilot_period;
       end
       if (issue_q[2].valid) begin
         merged_q[issue_q[2].ctx]     <= 1'b1;
         merged_gen_q[issue_q[2].ctx] <= issue_q[2].gen;
         merged_seq_q[issue_q[2].ctx] <= issue_q[2].seq;
+        merged_position_q[issue_q[2].ctx] <= position_line_q[2];
+        merged_period_q[issue_q[2].ctx] <= issue_q[2].cfg.pilot_period;
       end
       a_reg_q <= take_a;
       b_reg_q <= take_b;
@@ -323,6 +385,22 @@ module pf_ctx_store_formal
                                    input logic [GEN_W-1:0] gen, input logic [SEQ_W-1:0] seq);
     return taken && taken_current && (ctx == upd_ctx) && (gen == upd_gen) &&
         !seq_after(upd_target, seq);
+  endfunction
+
+  // Frame states that the block (ctx, gen, seq) may hold. Within one update
+  // period from its target the block holds the state of the tracked update,
+  // because the next update of the generation targets a block at least one
+  // period later. Past that it holds the zero state of an untracked update
+  // or still the state of a tracked update that reached it.
+  function automatic logic frame_allowed(input pf_frame_t frame, input logic [CTX_W-1:0] ctx,
+                                         input logic [GEN_W-1:0] gen, input logic [SEQ_W-1:0] seq);
+    logic after_a;
+    logic after_b;
+    after_a = reaches(a_q, a_current_q, a_ctx_q, a_gen_q, a_target_q, ctx, gen, seq);
+    after_b = reaches(b_q, b_current_q, b_ctx_q, b_gen_q, b_target_q, ctx, gen, seq);
+    if (after_a && (SEQ_W'(seq - a_target_q) < a_span_q)) return frame == a_frame_q;
+    if (after_b && (SEQ_W'(seq - b_target_q) < b_span_q)) return frame == b_frame_q;
+    return (frame == '0) || (after_a && (frame == a_frame_q)) || (after_b && (frame == b_frame_q));
   endfunction
 
   // INVARIANTS
@@ -654,8 +732,206 @@ module pf_ctx_store_formal
     end
   end
 
+  // Frame positions of the blocks in flight, the records and the store
+  logic inv_position;
+
+  always_comb begin
+    inv_position = 1'b1;
+    for (int j = 0; j < LAT_STORE; j++) begin
+      if (issue_q[j].valid) begin
+        inv_position &= period_legal(issue_q[j].cfg.pilot_period) &&
+            position_in_range(position_line_q[j], issue_q[j].cfg.pilot_period);
+        inv_position &= !issue_q[j].restart || (position_line_q[j] == '0);
+      end
+    end
+    if (issue_q[2].valid) begin
+      inv_position &= u_dut.position_base_q == position_line_q[2];
+    end
+    for (int c = 0; c < CONTEXTS; c++) begin
+      logic      found;
+      position_t position;
+      position_t period;
+      inv_position &= period_legal(period_q[c]) && position_in_range(last_position_q[c], period_q[c]);
+      inv_position &= period_legal(checked_period_q[c]) &&
+          position_in_range(checked_position_q[c], checked_period_q[c]);
+      inv_position &= period_legal(merged_period_q[c]) &&
+          position_in_range(merged_position_q[c], merged_period_q[c]);
+
+      // The last block issued and the records
+      found    = checked_q[c];
+      position = checked_position_q[c];
+      period   = checked_period_q[c];
+      for (int j = 1; j >= 0; j--) begin
+        if (issue_q[j].valid && (issue_q[j].ctx == CTX_W'(c))) begin
+          found    = 1'b1;
+          position = position_line_q[j];
+          period   = issue_q[j].cfg.pilot_period;
+        end
+      end
+      if (found) begin
+        inv_position &= (last_position_q[c] == position) && (period_q[c] == period);
+      end
+      for (int j = 3; j >= 2; j--) begin
+        if (issue_q[j].valid && (issue_q[j].ctx == CTX_W'(c)) &&
+            !(j == 3 && issue_q[2].valid && (issue_q[2].ctx == CTX_W'(c)))) begin
+          inv_position &= (checked_position_q[c] == position_line_q[j]) &&
+              (checked_period_q[c] == issue_q[j].cfg.pilot_period);
+        end
+      end
+      if (issue_q[3].valid && (issue_q[3].ctx == CTX_W'(c))) begin
+        inv_position &= (merged_position_q[c] == position_line_q[3]) &&
+            (merged_period_q[c] == issue_q[3].cfg.pilot_period);
+      end
+      if (!(issue_q[2].valid && (issue_q[2].ctx == CTX_W'(c)))) begin
+        inv_position &= (merged_position_q[c] == checked_position_q[c]) &&
+            (merged_period_q[c] == checked_period_q[c]);
+      end
+
+      // A block that is not a restart steps on from the next older block
+      for (int j = 0; j < 3; j++) begin
+        position_t older_position;
+        position_t older_period;
+        older_position = (j == 2) ? merged_position_q[c] : checked_position_q[c];
+        older_period   = (j == 2) ? merged_period_q[c] : checked_period_q[c];
+        if (j == 0 && issue_q[1].valid && (issue_q[1].ctx == CTX_W'(c))) begin
+          older_position = position_line_q[1];
+          older_period   = issue_q[1].cfg.pilot_period;
+        end
+        if (issue_q[j].valid && (issue_q[j].ctx == CTX_W'(c)) && !issue_q[j].restart) begin
+          inv_position &= (issue_q[j].cfg.pilot_period == older_period) &&
+              (position_line_q[j] == position_step(older_position, older_period));
+        end
+      end
+
+      // The store keeps the position after the last block merged
+      inv_position &= u_dut.position_q[c] ==
+          (merged_q[c] ? position_step(merged_position_q[c], merged_period_q[c]) : '0);
+    end
+  end
+
+  // Frame states of the pending entries, the update register, the check
+  // and merge stages and the store. An update of the generation in issue
+  // targets a block at least one update period away from a tracked one, so
+  // it cannot cut a tracked state short.
+  logic [5:0] inv_frame;
+
+  function automatic logic spaced(input logic [SEQ_W-1:0] target, input logic [SEQ_W-1:0] tracked,
+                                  input logic [SEQ_W-1:0] span);
+    return seq_after(target, tracked) ? (SEQ_W'(target - tracked) >= span) :
+        (SEQ_W'(tracked - target) >= span);
+  endfunction
+
+  always_comb begin
+    inv_frame = '1;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      for (int k = 0; k < PENDING; k++) begin
+        logic [SEQ_W-1:0] target;
+        logic [GEN_W-1:0] gen;
+        logic             is_a;
+        logic             is_b;
+        target = u_dut.pend_target_q[c][k];
+        gen    = u_dut.pend_gen_q[c][k];
+        is_a   = a_q && a_current_q && (CTX_W'(c) == a_ctx_q) && (gen == a_gen_q) && (target == a_target_q);
+        is_b   = b_q && b_current_q && (CTX_W'(c) == b_ctx_q) && (gen == b_gen_q) && (target == b_target_q);
+        if (u_dut.pend_valid_q[c][k]) begin
+          inv_frame[0] &= u_dut.pend_frame_q[c][k] == (is_a ? a_frame_q : (is_b ? b_frame_q : '0));
+          if (gen == last_gen_q[c]) begin
+            if (a_q && a_current_q && (CTX_W'(c) == a_ctx_q) && (gen == a_gen_q) && !is_a) begin
+              inv_frame[0] &= spaced(target, a_target_q, a_span_q);
+            end
+            if (b_q && b_current_q && (CTX_W'(c) == b_ctx_q) && (gen == b_gen_q) && !is_b) begin
+              inv_frame[0] &= spaced(target, b_target_q, b_span_q);
+            end
+          end
+        end
+      end
+      inv_frame[5] &= merged_q[c] ? frame_allowed(u_dut.frame_q[c], CTX_W'(c), merged_gen_q[c], merged_seq_q[c]) :
+          (u_dut.frame_q[c] == '0);
+    end
+
+    // Tracked updates and the last update written
+    if (a_q && a_current_q) begin
+      if (last_gen_q[a_ctx_q] == a_gen_q) begin
+        inv_frame[1] &= (a_span_q == (SEQ_W'(1) << upd_log2_q[a_ctx_q])) && wrote_q[a_ctx_q] &&
+            (wrote_gen_q[a_ctx_q] == a_gen_q);
+      end
+      if (wrote_q[a_ctx_q] && (wrote_gen_q[a_ctx_q] == a_gen_q)) begin
+        inv_frame[1] &= (last_target_q[a_ctx_q] == a_target_q) ||
+            (seq_after(last_target_q[a_ctx_q], a_target_q) &&
+             (SEQ_W'(last_target_q[a_ctx_q] - a_target_q) >= a_span_q));
+      end
+    end
+    if (b_q && b_current_q) begin
+      if (last_gen_q[b_ctx_q] == b_gen_q) begin
+        inv_frame[1] &= (b_span_q == (SEQ_W'(1) << upd_log2_q[b_ctx_q])) && wrote_q[b_ctx_q] &&
+            (wrote_gen_q[b_ctx_q] == b_gen_q);
+      end
+      if (wrote_q[b_ctx_q] && (wrote_gen_q[b_ctx_q] == b_gen_q)) begin
+        inv_frame[1] &= (last_target_q[b_ctx_q] == b_target_q) ||
+            (seq_after(last_target_q[b_ctx_q], b_target_q) &&
+             (SEQ_W'(last_target_q[b_ctx_q] - b_target_q) >= b_span_q));
+      end
+    end
+
+    if (a_q && a_current_q && b_q && b_current_q && (a_ctx_q == b_ctx_q) && (a_gen_q == b_gen_q)) begin
+      inv_frame[1] &= (a_span_q == b_span_q) && spaced(b_target_q, a_target_q, a_span_q);
+    end
+
+    // Update register
+    if (recent_valid_q[0]) begin
+      inv_frame[2] &= u_dut.upd_body_q.frame == (a_reg_q ? a_frame_q : (b_reg_q ? b_frame_q : '0));
+      if (recent_gen_q[0] == last_gen_q[recent_ctx_q[0]]) begin
+        if (a_q && a_current_q && !a_reg_q && (recent_ctx_q[0] == a_ctx_q) && (recent_gen_q[0] == a_gen_q)) begin
+          inv_frame[2] &= spaced(recent_target_q[0], a_target_q, a_span_q);
+        end
+        if (b_q && b_current_q && !b_reg_q && (recent_ctx_q[0] == b_ctx_q) && (recent_gen_q[0] == b_gen_q)) begin
+          inv_frame[2] &= spaced(recent_target_q[0], b_target_q, b_span_q);
+        end
+      end
+    end
+
+    // Check stage copy
+    if (issue_q[1].valid && !issue_q[1].restart) begin
+      for (int k = 0; k < PENDING; k++) begin
+        if (u_dut.head_valid_vec[k]) begin
+          inv_frame[3] &= u_dut.snap_frame_q[k] == u_dut.pend_frame_q[issue_q[1].ctx][k];
+        end
+      end
+    end
+
+    // Merge stage
+    if (issue_q[2].valid) begin
+      logic before_a;
+      logic before_b;
+      logic at_a;
+      logic at_b;
+      before_a = !issue_q[2].restart && reaches(a_q, a_current_q, a_ctx_q, a_gen_q, a_target_q,
+                                               issue_q[2].ctx, issue_q[2].gen, issue_q[2].seq - SEQ_W'(1));
+      before_b = !issue_q[2].restart && reaches(b_q, b_current_q, b_ctx_q, b_gen_q, b_target_q,
+                                               issue_q[2].ctx, issue_q[2].gen, issue_q[2].seq - SEQ_W'(1));
+      at_a = reaches(a_q, a_current_q, a_ctx_q, a_gen_q, a_target_q, issue_q[2].ctx, issue_q[2].gen,
+                     issue_q[2].seq);
+      at_b = reaches(b_q, b_current_q, b_ctx_q, b_gen_q, b_target_q, issue_q[2].ctx, issue_q[2].gen,
+                     issue_q[2].seq);
+      inv_frame[4] &= issue_q[2].restart ? (u_dut.frame_base_q == '0) :
+          frame_allowed(u_dut.frame_base_q, issue_q[2].ctx, issue_q[2].gen, issue_q[2].seq - SEQ_W'(1));
+      inv_frame[4] &= frame_allowed(u_dut.frame_next, issue_q[2].ctx, issue_q[2].gen, issue_q[2].seq);
+      if (u_dut.merge_apply_q) begin
+        inv_frame[4] &= u_dut.frame_apply_q ==
+            ((at_a && !before_a) ? a_frame_q : ((at_b && !before_b) ? b_frame_q : '0));
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
+      position_inv_a : assert (inv_position);
+      frame_ring_a : assert (inv_frame[0]);
+      frame_tracked_a : assert (inv_frame[1]);
+      frame_register_a : assert (inv_frame[2]);
+      frame_snap_a : assert (inv_frame[3]);
+      frame_merge_a : assert (inv_frame[4]);
+      frame_store_a : assert (inv_frame[5]);
       history_a : assert (inv_history);
       stages_a : assert (inv_stages);
       update_a : assert (inv_update);
@@ -688,13 +964,25 @@ module pf_ctx_store_formal
   assign expect_re = TAP_W'(due_a);
   assign expect_im = TAP_W'(due_b);
 
+  // The frame position steps by P from the restart block, and the frame
+  // state follows the updates applied at or before the block.
+  pf_desc_t desc_body;
+
+  always_comb begin
+    desc_body           = desc;
+    desc_body.frame     = '0;
+    desc_body.frame_pos = '0;
+  end
+
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       desc_delay :
       assert ((desc.valid == issue_q[LAT_STORE-1].valid) &&
-                          (!desc.valid || (desc == issue_q[LAT_STORE-1])));
+                          (!desc.valid || (desc_body == issue_q[LAT_STORE-1])));
       applied_a : assert (!desc.valid || (taps[0][0][0].re == expect_re));
       applied_b : assert (!desc.valid || (taps[0][0][0].im == expect_im));
+      frame_pos_a : assert (!desc.valid || (desc.frame_pos == position_line_q[LAT_STORE-1]));
+      frame_a : assert (!desc.valid || frame_allowed(desc.frame, desc.ctx, desc.gen, desc.seq));
     end
   end
 
@@ -713,6 +1001,10 @@ module pf_ctx_store_formal
           b_target_q, a_target_q + SEQ_W'(2)
       ));
       cover_both_pending : cover (a_live && b_live && (a_ctx_q == b_ctx_q) && (a_gen_q == b_gen_q));
+      cover_frame_held :
+      cover (desc.valid && b_q && (desc.ctx == b_ctx_q) && (desc.gen == b_gen_q) &&
+                             (desc.seq == b_target_q + SEQ_W'(1)) && desc.frame.locked);
+      cover_position_wrap : cover (desc.valid && (desc.frame_pos != '0) && (32'(desc.frame_pos) < P));
     end
   end
 

@@ -8,13 +8,20 @@ module pf_adapt_tb;
   localparam int MaxDistance = 20;
   localparam int DistanceRepeats = 24;
   localparam int Drain = 80;
-  localparam int MaxCycles = RandomBlocks + MaxDistance * MaxDistance * DistanceRepeats + 8 * Drain;
+  localparam int LargestRuns = 4;
+  localparam int LargestPeriod = 1 << UPD_LOG2_MAX;  // blocks
+  localparam int LargestSpacing = 3;  // cycles between its blocks, at most
+  localparam int MaxCycles = RandomBlocks + MaxDistance * MaxDistance * DistanceRepeats
+      + LargestRuns * LargestPeriod * LargestSpacing + 8 * Drain;
   localparam int WatchdogCycles = MaxCycles + 400;
   localparam int Lead = AT_PILOT + 1;  // cycles from issue to the last input of a block
 
   localparam int ModeCma = 0;
   localparam int ModeRde = 1;
   localparam int ModeDd = 2;
+
+  localparam longint CmaErrorHigh = (longint'(1) <<< (CMA_ERR_W - 1)) - 1;
+  localparam longint ErrorHigh = (longint'(1) <<< (ERR_W - 1)) - 1;
 
   // CLOCK AND RESET
   // The reset falls at time 1, so that the simulator, which starts every
@@ -34,6 +41,7 @@ module pf_adapt_tb;
   pf_desc_t feed_desc;
   pf_dd_feed_t feed;
   pf_update_t update;
+  pf_frame_t frame;
   logic [CONTEXTS-1:0] past_cma;
 
   pf_adapt u_dut (
@@ -45,6 +53,7 @@ module pf_adapt_tb;
       .y_i        (y),
       .feed_desc_i(feed_desc),
       .feed_i     (feed),
+      .frame_i    (frame),
       .update_o   (update),
       .dd_mode_o  (past_cma)
   );
@@ -87,6 +96,9 @@ module pf_adapt_tb;
   int updates_by_mode[3];
   int bpsk_updates_past_cma;
   int saturated_errors;
+  int wide_errors;  // past 12 bits, short of saturation
+  int half_updates[3];
+  longint largest_gradient;
 
   // ERRORS
   // Radius-directed error with the nearest ring, the smaller on a tie. With
@@ -111,9 +123,10 @@ module pf_adapt_tb;
     end
     if (count > 1) chosen[best_entry]++;
     radius = radii[best_entry];
-    re = sat(rnd(longint'(value.re) * (radius - m), 6), 12);
-    im = sat(rnd(longint'(value.im) * (radius - m), 6), 12);
-    if (re == 2047 || re == -2048) saturated_errors++;
+    re = sat(rnd(longint'(value.re) * (radius - m), CMA_ERR_SHIFT), CMA_ERR_W);
+    im = sat(rnd(longint'(value.im) * (radius - m), CMA_ERR_SHIFT), CMA_ERR_W);
+    if (re == CmaErrorHigh || re == -CmaErrorHigh - 1) saturated_errors++;
+    else if (re > ErrorHigh || re < -ErrorHigh - 1) wide_errors++;
   endtask
 
   task automatic dd_error(input cplx_t s, input cdec_t d, input phase_t theta, output longint re,
@@ -124,8 +137,8 @@ module pf_adapt_tb;
     eps_re = longint'(d.re) - longint'(s.re);
     eps_im = longint'(d.im) - longint'(s.im);
     index = int'(theta >> 6);
-    re = sat(rnd(eps_re * cos_t(index) - eps_im * sin_t(index), 10), 12);
-    im = sat(rnd(eps_im * cos_t(index) + eps_re * sin_t(index), 10), 12);
+    re = sat(rnd(eps_re * cos_t(index) - eps_im * sin_t(index), 10), ERR_W);
+    im = sat(rnd(eps_im * cos_t(index) + eps_re * sin_t(index), 10), ERR_W);
   endtask
 
   // Nearest point per component; the magnitude is 3L above 2L on 4-level axes
@@ -139,6 +152,12 @@ module pf_adapt_tb;
     return DEC_W'((value >= 0) ? magnitude : -magnitude);
   endfunction
 
+  // Update component: step 2^-mu, or 1.5 * 2^-mu with half set
+  function automatic logic signed [TAP_STORE_W-1:0] update_step(input longint gradient,
+                                                                input int mu, input bit half);
+    return TAP_STORE_W'(sat(rnd((half ? 3 : 2) * gradient, mu + 1), TAP_STORE_W));
+  endfunction
+
   // CONTEXT STATE OF THE REFERENCE
   typedef struct {
     bit started;
@@ -147,6 +166,8 @@ module pf_adapt_tb;
     int restart_seq;
     int periods;
     bit past_cma;
+    bit held;  // no random restart or setting change
+    bit restart_next;
     pf_cfg_t cfg;
     longint g_re[POLS][POLS][TAPS];
     longint g_im[POLS][POLS][TAPS];
@@ -213,9 +234,16 @@ module pf_adapt_tb;
     return cplx_t'(rand32());
   endfunction
 
+  // Mostly steps that keep the larger updates short of saturation
+  function automatic logic [MU_W-1:0] new_mu();
+    return MU_W'((rand32() % 8 == 0) ? rand_range(0, 31) : rand_range(0, 12));
+  endfunction
+
   task automatic new_settings(inout pf_cfg_t cfg);
-    cfg.mu_cma = MU_W'(rand_range(0, 6));
-    cfg.mu_dd = MU_W'(rand_range(0, 6));
+    cfg.mu_cma = new_mu();
+    cfg.mu_cma_half = rand32() % 2 == 0;
+    cfg.mu_dd = new_mu();
+    cfg.mu_dd_half = rand32() % 2 == 0;
     cfg.rde = rand32() % 2 == 0;
     cfg.adapt_en = rand32() % 8 != 0;
     cfg.cma_periods = CMA_PERIODS_W'(rand_range(0, 3));
@@ -246,6 +274,18 @@ module pf_adapt_tb;
     end
   endtask
 
+  // A whole CMA period of the longest length with clipped errors: y = 2047 + j2047 and a radius
+  // of 0 give the error -32768 - j32768, and x = -128 - j128 on input X makes every term 2^23.
+  task automatic largest_generation(input int ctx);
+    new_generation(ctx);
+    context_state[ctx].cfg.upd_log2 = UPD_LOG2_W'(UPD_LOG2_MAX);
+    context_state[ctx].cfg.cma_periods = CMA_PERIODS_W'(1);
+    context_state[ctx].cfg.cma_radius = '0;
+    context_state[ctx].cfg.adapt_en = 1'b1;
+    context_state[ctx].held = 1'b1;
+    context_state[ctx].restart_next = 1'b1;
+  endtask
+
   // Issues one block of a context in the given cycle and runs the reference on it
   task automatic issue_block(input int cycle, input int ctx);
     pf_desc_t desc;
@@ -257,13 +297,15 @@ module pf_adapt_tb;
     int count;
     pf_update_t result;
 
-    restart = !context_state[ctx].started || (rand32() % 64 == 0);
+    restart = context_state[ctx].restart_next || !context_state[ctx].started
+        || (!context_state[ctx].held && rand32() % 64 == 0);
     if (restart) begin
-      new_generation(ctx);
+      if (!context_state[ctx].restart_next) new_generation(ctx);
+      context_state[ctx].restart_next = 1'b0;
       context_state[ctx].started = 1'b1;
     end else begin
       context_state[ctx].seq = (context_state[ctx].seq + 1) % (1 << SEQ_W);
-      if (rand32() % 16 == 0) new_settings(context_state[ctx].cfg);
+      if (!context_state[ctx].held && rand32() % 16 == 0) new_settings(context_state[ctx].cfg);
     end
     cfg = context_state[ctx].cfg;
 
@@ -279,12 +321,17 @@ module pf_adapt_tb;
 
     for (int i = 0; i < POLS; i++) begin
       for (int s = 0; s < SAMPLES + TAIL; s++) begin
-        ext_at[cycle][i][s] = csample_t'(rand32());
+        if (context_state[ctx].held && i == 0) begin
+          ext_at[cycle][i][s] = csample_t'{re: -128, im: -128};
+        end else begin
+          ext_at[cycle][i][s] = csample_t'(rand32());
+        end
       end
     end
     for (int o = 0; o < POLS; o++) begin
       for (int k = 0; k < P; k++) begin
-        y_at[cycle][o][k] = ring_symbol(cfg);
+        y_at[cycle][o][k] = context_state[ctx].held ? cplx_t'{re: 2047, im: 2047} :
+            ring_symbol(cfg);
       end
     end
     for (int o = 0; o < POLS; o++) begin
@@ -352,21 +399,37 @@ module pf_adapt_tb;
     // Period end
     if ((n + 1) % (1 << cfg.upd_log2) == 0) begin
       if (context_state[ctx].periods < 4095) context_state[ctx].periods++;
+      for (int o = 0; o < POLS; o++) begin
+        for (int i = 0; i < POLS; i++) begin
+          for (int t = 0; t < TAPS; t++) begin
+            longint g_re;
+            longint g_im;
+            g_re = context_state[ctx].g_re[o][i][t];
+            g_im = context_state[ctx].g_im[o][i][t];
+            if (g_re > largest_gradient) largest_gradient = g_re;
+            if (-g_re > largest_gradient) largest_gradient = -g_re;
+            if (g_im > largest_gradient) largest_gradient = g_im;
+            if (-g_im > largest_gradient) largest_gradient = -g_im;
+          end
+        end
+      end
       if (cfg.adapt_en) begin
         int mu;
-        mu = (mode == ModeDd) ? int'(cfg.mu_dd) : int'(cfg.mu_cma);
+        bit half;
+        mu   = (mode == ModeDd) ? int'(cfg.mu_dd) : int'(cfg.mu_cma);
+        half = (mode == ModeDd) ? cfg.mu_dd_half : cfg.mu_cma_half;
+        if (half) half_updates[mode]++;
         result = '0;
         result.valid = 1'b1;
         result.ctx = CTX_W'(ctx);
         result.gen = desc.gen;
         result.target = SEQ_W'(desc.seq + SEQ_W'(cfg.delay));
+        result.frame = frame_of(desc);
         for (int o = 0; o < POLS; o++) begin
           for (int i = 0; i < POLS; i++) begin
             for (int t = 0; t < TAPS; t++) begin
-              result.delta[o][i][t].re =
-                  TAP_STORE_W'(sat(rnd(context_state[ctx].g_re[o][i][t], mu), 22));
-              result.delta[o][i][t].im =
-                  TAP_STORE_W'(sat(rnd(context_state[ctx].g_im[o][i][t], mu), 22));
+              result.delta[o][i][t].re = update_step(context_state[ctx].g_re[o][i][t], mu, half);
+              result.delta[o][i][t].im = update_step(context_state[ctx].g_im[o][i][t], mu, half);
             end
           end
         end
@@ -377,8 +440,8 @@ module pf_adapt_tb;
             xx = result.delta[0][0][TAPS-1-t];
             xy = result.delta[0][1][TAPS-1-t];
             result.delta[1][1][t].re = xx.re;
-            result.delta[1][1][t].im = TAP_STORE_W'(sat(-longint'(xx.im), 22));
-            result.delta[1][0][t].re = TAP_STORE_W'(sat(-longint'(xy.re), 22));
+            result.delta[1][1][t].im = TAP_STORE_W'(sat(-longint'(xx.im), TAP_STORE_W));
+            result.delta[1][0][t].re = TAP_STORE_W'(sat(-longint'(xy.re), TAP_STORE_W));
             result.delta[1][0][t].im = xy.im;
           end
         end
@@ -433,14 +496,34 @@ module pf_adapt_tb;
         issue_block(cycle, focus);
         cycle++;
         for (int gap = 1; gap < distance; gap++) begin
-          if (rand32() % 3 != 0) issue_block(cycle, (focus + rand_range(1, CONTEXTS - 1)) % CONTEXTS);
+          if (rand32() % 3 != 0)
+            issue_block(cycle, (focus + rand_range(1, CONTEXTS - 1)) % CONTEXTS);
           cycle++;
         end
       end
       if (distance % 5 == 0) end_phase(cycle);
     end
+    for (int run = 0; run < LargestRuns; run++) begin
+      int focus;
+      focus = rand_range(0, CONTEXTS - 1);
+      largest_generation(focus);
+      for (int b = 0; b < LargestPeriod; b++) begin
+        issue_block(cycle, focus);
+        cycle += rand_range(1, LargestSpacing);
+      end
+      context_state[focus].held = 1'b0;
+    end
+    end_phase(cycle);
     cycles_used = cycle;
   endtask
+
+  // Frame state of a block, any value that differs from block to block
+  function automatic pf_frame_t frame_of(input pf_desc_t desc);
+    pf_frame_t result;
+    result.locked = desc.seq[0] ^ desc.seq[3] ^ desc.ctx[0];
+    result.qp = PERIOD_W'(desc.seq * 16'd37 + 16'(desc.ctx));
+    return result;
+  endfunction
 
   // RUN
   int checks;
@@ -459,6 +542,10 @@ module pf_adapt_tb;
     if (cycle - head.issue > int'(UPDATE_DEADLINE)) begin
       $fatal(1, "cycle %0d: update of the block issued at %0d is late", cycle, head.issue);
     end
+    if (update.frame !== head.update.frame) begin
+      $fatal(1, "cycle %0d: update frame state (%0d, %0d), expected (%0d, %0d)", cycle,
+             update.frame.locked, update.frame.qp, head.update.frame.locked, head.update.frame.qp);
+    end
     if (update.ctx !== head.update.ctx || update.gen !== head.update.gen
         || update.target !== head.update.target) begin
       $fatal(1, "cycle %0d: update header (%0d, %0d, %0d), expected (%0d, %0d, %0d)", cycle,
@@ -474,8 +561,11 @@ module pf_adapt_tb;
             seen   = update.delta[o][i][t];
             wanted = head.update.delta[o][i][t];
             if (seen !== wanted) begin
+              // Widened first, because Verilator prints a member of a local packed struct
+              // together with the bits above it.
               $display("  delta[%0d][%0d][%0d] = (%0d, %0d), expected (%0d, %0d)", o, i, t,
-                       seen.re, seen.im, wanted.re, wanted.im);
+                       longint'(seen.re), longint'(seen.im), longint'(wanted.re),
+                       longint'(wanted.im));
             end
           end
         end
@@ -501,6 +591,8 @@ module pf_adapt_tb;
     seed_random(32'h2545_f491);
     for (int c = 0; c < CONTEXTS; c++) begin
       context_state[c].started = 1'b0;
+      context_state[c].held = 1'b0;
+      context_state[c].restart_next = 1'b0;
       context_state[c].gen = 0;
       context_state[c].seq = int'(rand32() % 65536);
     end
@@ -512,6 +604,7 @@ module pf_adapt_tb;
     y = '0;
     feed_desc = '0;
     feed = '0;
+    frame = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     for (int cycle = 0; cycle < cycles_used + Lead + UPDATE_DEADLINE; cycle++) begin
@@ -537,6 +630,11 @@ module pf_adapt_tb;
         feed_desc = desc_at[cycle-AT_PILOT];
         feed = feed_at[cycle-AT_PILOT];
       end
+      // The pilot state that a block leaves behind arrives LAT_PILOT cycles after its feed
+      frame = '0;
+      if (cycle >= AT_DEMAP && cycle - AT_DEMAP < cycles_used && desc_at[cycle-AT_DEMAP].valid) begin
+        frame = frame_of(desc_at[cycle-AT_DEMAP]);
+      end
     end
     if (drain_ends.size() != 0) $fatal(1, "%0d drain checks never ran", drain_ends.size());
     if (expected.size() != 0) $fatal(1, "%0d updates never arrived", expected.size());
@@ -544,8 +642,12 @@ module pf_adapt_tb;
     $display("adapt: %0d blocks, %0d updates (CMA %0d, RDE %0d, DD %0d), %0d past CMA on DP-BPSK",
              issued, checks, updates_by_mode[ModeCma], updates_by_mode[ModeRde],
              updates_by_mode[ModeDd], bpsk_updates_past_cma);
-    $display("adapt: ring ties %0d and %0d, rings chosen %0d %0d %0d, %0d saturated errors",
-             ties[0], ties[1], chosen[0], chosen[1], chosen[2], saturated_errors);
+    $display("adapt: ring ties %0d and %0d, rings chosen %0d %0d %0d", ties[0], ties[1], chosen[0],
+             chosen[1], chosen[2]);
+    $display("adapt: %0d saturated and %0d wide errors, half steps (CMA %0d, RDE %0d, DD %0d)",
+             saturated_errors, wide_errors, half_updates[ModeCma], half_updates[ModeRde],
+             half_updates[ModeDd]);
+    $display("adapt: largest gradient component %0d", largest_gradient);
     if (ties[0] == 0 || ties[1] == 0) $fatal(1, "a ring tie was never reached");
     if (chosen[0] == 0 || chosen[1] == 0 || chosen[2] == 0) $fatal(1, "a ring was never chosen");
     if (updates_by_mode[ModeRde] == 0 || updates_by_mode[ModeDd] == 0) begin
@@ -553,6 +655,13 @@ module pf_adapt_tb;
     end
     if (bpsk_updates_past_cma == 0) $fatal(1, "no DP-BPSK update past CMA");
     if (saturated_errors == 0) $fatal(1, "no saturated error");
+    if (wide_errors == 0) $fatal(1, "no error past 12 bits");
+    if (half_updates[ModeCma] == 0 || half_updates[ModeRde] == 0 || half_updates[ModeDd] == 0) begin
+      $fatal(1, "a mode formed no update with a half step");
+    end
+    if (largest_gradient < (longint'(1) <<< 31)) begin
+      $fatal(1, "the largest gradient was never reached");
+    end
     $display("PASS");
     $finish;
   end

@@ -64,6 +64,7 @@ module pf_ctx_store_tb;
   int upd_write[MaxUpdates];
   int upd_apply[MaxUpdates];  // issue cycle of the target, or -1
   tap_store_t upd_delta[MaxUpdates];
+  pf_frame_t upd_frame[MaxUpdates];
 
   int cyc_of_seq[CONTEXTS][SeqSpace];
 
@@ -91,12 +92,21 @@ module pf_ctx_store_tb;
   int apply_dist[NearDist+1];  // applies by distance to the context's previous block
   int after_apply_dist[NearDist+1];  // blocks by distance to an applying block
   int restart_dist[NearDist+1];  // restarts by distance to the context's previous block
+  int locked_blocks;  // blocks that took a locked frame state
+  int position_wraps;  // blocks whose frame position wrapped past the pilot period
 
   function automatic logic [UPD_LOG2_W-1:0] smallest_log2(input int groups);
     int log2;
     log2 = 1;
     while ((1 << log2) * PENDING < update_delay(SHARE_W'(groups))) log2++;
     return UPD_LOG2_W'(log2);
+  endfunction
+
+  function automatic logic [PERIOD_W-1:0] pick_period();
+    int periods[6] = '{0, PERIOD_MIN, PERIOD_MIN + 1, 90, PERIOD_MAX - 1, PERIOD_MAX};
+    int choice;
+    choice = rand_range(0, 7);
+    return PERIOD_W'((choice < 6) ? periods[choice] : rand_range(PERIOD_MIN, PERIOD_MAX));
   endfunction
 
   // New generation with the groups now in owner[], smallest legal period
@@ -109,6 +119,7 @@ module pf_ctx_store_tb;
     cfg_now[ctx].delay    = DELAY_W'(update_delay(SHARE_W'(groups)));
     cfg_now[ctx].adapt_en = adapt;
     cfg_now[ctx].upd_log2 = UPD_LOG2_W'(int'(smallest_log2(groups)) + extra_log2);
+    cfg_now[ctx].pilot_period = pick_period();
     gen_now[ctx]          = gen_now[ctx] + 4'd1;
     life_now[ctx]         = life_now[ctx] + 1;
     restart_due[ctx]      = 1'b1;
@@ -206,6 +217,7 @@ module pf_ctx_store_tb;
       upd_life[id]   = iss_life[t];
       upd_target[id] = target;
       upd_delta[id]  = random_delta();
+      upd_frame[id]  = pf_frame_t'(rand32());
       upd_source[id] = t;
       upd_apply[id]  = -1;
       target_cyc     = cyc_of_seq[ctx][target];
@@ -362,11 +374,18 @@ module pf_ctx_store_tb;
   endtask
 
   // REFERENCE MODEL
-  tap_store_t model_taps [CONTEXTS];
-  tail_t      model_tail [CONTEXTS];
-  taps_t      expect_taps[    Ring];
-  ext_block_t expect_ext [    Ring];
-  in_block_t  block_ring [    Ring];
+  // A block takes the frame state of the last update applied at or before it
+  // in its generation, and its frame position is (n * P) mod pilot_period
+  // with n counted from the restart block.
+  tap_store_t                model_taps     [CONTEXTS];
+  tail_t                     model_tail     [CONTEXTS];
+  pf_frame_t                 model_frame    [CONTEXTS];
+  longint                    model_blocks   [CONTEXTS];
+  taps_t                     expect_taps    [    Ring];
+  ext_block_t                expect_ext     [    Ring];
+  pf_frame_t                 expect_frame   [    Ring];
+  logic       [PERIOD_W-1:0] expect_position[    Ring];
+  in_block_t                 block_ring     [    Ring];
 
   function automatic logic signed [TAP_STORE_W-1:0] clamp_add(
       input logic signed [TAP_STORE_W-1:0] a, input logic signed [TAP_STORE_W-1:0] b);
@@ -404,9 +423,12 @@ module pf_ctx_store_tb;
           end
         end
       end
-      model_tail[ctx] = '0;
+      model_tail[ctx]   = '0;
+      model_frame[ctx]  = '0;
+      model_blocks[ctx] = 0;
     end else begin
       h = model_taps[ctx];
+      model_blocks[ctx]++;
     end
     if (iss_apply[t] >= 0) begin
       applies++;
@@ -419,8 +441,16 @@ module pf_ctx_store_tb;
         end
       end
       if (t > 0 && iss_valid[t-1] && iss_ctx[t-1] == ctx) back_to_back++;
+      model_frame[ctx] = upd_frame[iss_apply[t]];
     end
     model_taps[ctx] = h;
+    expect_frame[t%Ring] = model_frame[ctx];
+    expect_position[t%Ring] = '0;
+    if (iss_cfg[t].pilot_period != '0) begin
+      expect_position[t%Ring] = PERIOD_W'((model_blocks[ctx] * P) % iss_cfg[t].pilot_period);
+      if (model_blocks[ctx] > 0 && expect_position[t%Ring] < P) position_wraps++;
+    end
+    if (model_frame[ctx].locked) locked_blocks++;
 
     for (int o = 0; o < POLS; o++) begin
       for (int i = 0; i < POLS; i++) begin
@@ -454,6 +484,12 @@ module pf_ctx_store_tb;
         desc.restart !== iss_restart[t] || desc.cfg !== iss_cfg[t]) begin
       $fatal(1, "cycle %0d: descriptor of the block issued in cycle %0d differs", cyc, t);
     end
+    if (desc.frame !== expect_frame[t%Ring] || desc.frame_pos !== expect_position[t%Ring]) begin
+      $fatal(1, "cycle %0d: ctx %0d seq %0d (issued %0d, update %0d): frame (%b, %0d) at %0d, expected (%b, %0d) at %0d",
+             cyc, iss_ctx[t], iss_seq[t], t, iss_apply[t], desc.frame.locked, desc.frame.qp,
+             desc.frame_pos, expect_frame[t%Ring].locked, expect_frame[t%Ring].qp,
+             expect_position[t%Ring]);
+    end
     if (taps !== expect_taps[t%Ring]) begin
       for (int o = 0; o < POLS; o++) begin
         for (int i = 0; i < POLS; i++) begin
@@ -473,7 +509,7 @@ module pf_ctx_store_tb;
       $fatal(1, "cycle %0d: extended block of ctx %0d seq %0d (issued %0d) differs", cyc,
              iss_ctx[t], iss_seq[t], t);
     end
-    checks += 2;
+    checks += 3;
   endtask
 
   // STIMULUS
@@ -510,9 +546,11 @@ module pf_ctx_store_tb;
       update.gen    = upd_gen[id];
       update.target = upd_target[id];
       update.delta  = upd_delta[id];
+      update.frame  = upd_frame[id];
     end else begin
       update.ctx    = CTX_W'(rand32() % CONTEXTS);
       update.target = 16'(rand32());
+      update.frame  = pf_frame_t'(rand32());
     end
   endtask
 
@@ -623,17 +661,19 @@ module pf_ctx_store_tb;
     end
     if (stale_after_restart == 0 || pending_at_restart == 0 || earliest_writes == 0 ||
         saturations == 0 || back_to_back == 0 || min_spacing == 0 || full_pending == 0 ||
-        full_store == 0) begin
+        full_store == 0 || locked_blocks == 0 || position_wraps == 0) begin
       $fatal(
           1,
-          "coverage hole: stale %0d, cut off %0d, earliest %0d, saturated %0d, b2b %0d, spacing %0d, full %0d/%0d",
+          "coverage hole: stale %0d, cut off %0d, earliest %0d, saturated %0d, b2b %0d, spacing %0d, full %0d/%0d, locked %0d, wraps %0d",
           stale_after_restart, pending_at_restart, earliest_writes, saturations, back_to_back,
-          min_spacing, full_pending, full_store);
+          min_spacing, full_pending, full_store, locked_blocks, position_wraps);
     end
     $display("ctx_store: %0d applies, %0d stale writes after restart, %0d cut off, %0d saturated",
              applies, stale_after_restart, pending_at_restart, saturations);
     $display("ctx_store: %0d cycles with all %0d pending slots of a context valid", full_store,
              PENDING);
+    $display("ctx_store: %0d blocks with a locked frame state, %0d frame position wraps",
+             locked_blocks, position_wraps);
     for (int d = 1; d <= NearDist; d++) begin
       $display("ctx_store: distance %0d: %0d applies, %0d blocks after an apply, %0d restarts", d,
                apply_dist[d], after_apply_dist[d], restart_dist[d]);

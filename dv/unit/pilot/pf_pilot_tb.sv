@@ -26,6 +26,9 @@ module pf_pilot_tb;
   sym_block_t w_out;
   logic [P-1:0] mask_out;
   logic lock_out;
+  logic frame_valid;
+  logic [CTX_W-1:0] frame_ctx;
+  pf_frame_t frame_out;
   logic [CONTEXTS-1:0] locked;
   logic [CONTEXTS-1:0] swapped;
   logic [CONTEXTS-1:0] acquired_event;
@@ -41,6 +44,9 @@ module pf_pilot_tb;
       .w_o            (w_out),
       .pilot_mask_o   (mask_out),
       .lock_o         (lock_out),
+      .frame_valid_o  (frame_valid),
+      .frame_ctx_o    (frame_ctx),
+      .frame_o        (frame_out),
       .locked_o       (locked),
       .swapped_o      (swapped),
       .lock_acquired_o(acquired_event),
@@ -313,6 +319,7 @@ module pf_pilot_tb;
   sym_block_t expect_w[Ring];
   logic [P-1:0] expect_mask[Ring];
   bit expect_lock[Ring];
+  pf_frame_t expect_frame[Ring];
   pf_desc_t expect_desc[Ring];
   int dut_acquired[CONTEXTS];
   int dut_lost[CONTEXTS];
@@ -329,6 +336,7 @@ module pf_pilot_tb;
     int slot;
     slot = cyc % Ring;
     if (desc_out.valid !== expect_desc[slot].valid) $fatal(1, "cycle %0d: valid out of step", cyc);
+    if (frame_valid !== desc_out.valid) $fatal(1, "cycle %0d: frame state out of step", cyc);
     if (!desc_out.valid) return;
     if (desc_out !== expect_desc[slot]) $fatal(1, "cycle %0d: descriptor differs", cyc);
     if (mask_out !== expect_mask[slot]) begin
@@ -338,6 +346,11 @@ module pf_pilot_tb;
     if (lock_out !== expect_lock[slot]) begin
       $fatal(1, "cycle %0d ctx %0d seq %0d: lock %b, expected %b", cyc, desc_out.ctx, desc_out.seq,
              lock_out, expect_lock[slot]);
+    end
+    if (frame_ctx !== desc_out.ctx || frame_out !== expect_frame[slot]) begin
+      $fatal(1, "cycle %0d ctx %0d seq %0d: frame state (%b, %0d), expected (%b, %0d)", cyc,
+             desc_out.ctx, desc_out.seq, frame_out.locked, frame_out.qp,
+             expect_frame[slot].locked, expect_frame[slot].qp);
     end
     for (int k = 0; k < P; k++) begin
       if (expect_mask[slot][k]) continue;
@@ -397,6 +410,8 @@ module pf_pilot_tb;
       end
     end
     expect_lock[slot] = (tx_period[c] != 0) && (ref_state[c] == Locked);
+    expect_frame[slot].locked = expect_lock[slot];
+    expect_frame[slot].qp = expect_lock[slot] ? PERIOD_W'(ref_qp[c]) : '0;
   endtask
 
   int was_slips[CONTEXTS];
