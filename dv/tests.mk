@@ -159,6 +159,10 @@ TESTS += format_reconfig_28
 # Known failure, listed with its figures in the README: DP-16-QAM does not relock.
 KNOWN_FAIL += format_reconfig_28
 
+# CONTEXT HELD IN CMA
+$(eval $(call pf_tb_test,cma_hold,cma_hold,rtl/pf_build_default.f))
+TESTS += cma_hold
+
 # MODEL SELF-CHECK
 .PHONY: pf_model_selftest
 pf_model_selftest: $(wildcard dv/model/*.cpp dv/model/*.h)
@@ -197,7 +201,7 @@ PF_RANGE_BAUD_8    := 1.36e+10
 PF_RANGE_RX_qpsk_1  := +format=1 +cma_radius=128 +upd_log2=2 +mu_cma=2 +mu_dd=1 +cma_periods=256 +foe_en=1
 PF_RANGE_RX_qpsk_8  := +format=1 +cma_radius=128 +upd_log2=4 +mu_cma=4 +mu_dd=3 +cma_periods=64 +foe_en=1
 PF_RANGE_RX_16qam_1 := +format=3 +cma_radius=845 +upd_log2=2 +mu_cma=5 +mu_dd=2 +cma_periods=256 +foe_en=1
-PF_RANGE_RX_16qam_8 := +format=3 +cma_radius=845 +upd_log2=4 +mu_cma=8 +mu_dd=4 +cma_periods=64 +foe_en=1
+PF_RANGE_RX_16qam_8 := +format=3 +cma_radius=845 +upd_log2=4 +mu_cma=8 +mu_cma_half=1 +mu_dd=4 +mu_dd_half=1 +cma_periods=64 +foe_en=1
 PF_RANGE_RUNS :=
 
 # FORMAT, GROUPS, DGD_PS, SOP_HZ

@@ -249,6 +249,8 @@ module pf_tb;
   int ch_source[CONTEXTS];  // 0 random symbols, 1 vector file, 2 full-scale noise
   int ch_pilot[CONTEXTS];
   int ch_format[CONTEXTS];
+  int ch_amplitude[CONTEXTS];  // L in ADC units, 32 for sym_level 128 at the initial FFE gain of 4
+  real ch_turns[CONTEXTS];  // frequency offset in turns per symbol
   longint ch_pilot_offset[CONTEXTS];  // symbol of the first pilot
   bit ch_pairs[CONTEXTS];  // beats go out in back-to-back pairs
   bit ch_turn_y[CONTEXTS];  // polarization Y arrives turned by a half turn
@@ -273,6 +275,8 @@ module pf_tb;
     ch_source[ctx] = source;
     ch_pilot[ctx] = active_cfg[ctx].pilot_period;
     ch_format[ctx] = active_cfg[ctx].format;
+    ch_amplitude[ctx] = 32;
+    ch_turns[ctx] = 0.0;
     ch_pilot_offset[ctx] = 0;
     ch_pairs[ctx] = 1'b0;
     ch_turn_y[ctx] = 1'b0;
@@ -282,9 +286,11 @@ module pf_tb;
     ch_line[ctx] = 0;
   endtask
 
+  // Clips as the ADC does, which only a rotated DP-16-QAM corner reaches
   function automatic logic [7:0] random_level(int ctx, int symbol_value, int spread);
     int noise = int'(xorshift(ch_rng[ctx]) % (2 * spread + 1)) - spread;
-    return 8'(symbol_value + noise);
+    int level = symbol_value + noise;
+    return 8'(level > 127 ? 127 : (level < -128 ? -128 : level));
   endfunction
 
   // Symbol of the context's format from one random draw, with its bits, b0 first, as the value
@@ -320,7 +326,7 @@ module pf_tb;
 
   function automatic logic [IN_W-1:0] make_block(int ctx);
     logic [IN_W-1:0] block = '0;
-    int amplitude = 32;  // the level L of 128 at the FFE output, whose gain is 4
+    int amplitude = ch_amplitude[ctx];
     int format = ch_format[ctx];
     int sym_re[2];
     int sym_im[2];
@@ -345,6 +351,13 @@ module pf_tb;
         if (p == 1 && ch_turn_y[ctx]) begin
           sym_re[p] = -sym_re[p];
           sym_im[p] = -sym_im[p];
+        end
+        if (ch_turns[ctx] != 0.0) begin
+          real turn = ch_turns[ctx] * real'(ch_symbol[ctx]);
+          real angle = 6.283185307179586 * (turn - $floor(turn));
+          int re = sym_re[p];
+          sym_re[p] = int'(real'(re) * $cos(angle) - real'(sym_im[p]) * $sin(angle));
+          sym_im[p] = int'(real'(sym_im[p]) * $cos(angle) + real'(re) * $sin(angle));
         end
         for (int half = 0; half < 2; half++) begin
           int s = 2 * k + half;
@@ -433,11 +446,15 @@ module pf_tb;
     end
   end
 
-  // A format or share commit requested while the context's pilot frame is past its pilots
+  // A format or share commit requested while the context's pilot frame is past its pilots, and a
+  // cma_periods commit once the generation's blocks reach egress
   function automatic void cover_commit(int ctx, cfg_t cfg);
     if ((cfg.format != active_cfg[ctx].format || cfg.groups != active_cfg[ctx].groups) && cfg.groups != 0 &&
         active_cfg[ctx].pilot_period != 0 && ch_left[ctx] > 0 && ch_symbol[ctx] % active_cfg[ctx].pilot_period >= 2)
       u_cover.commit_mid_frame(active_cfg[ctx].format, cfg.format);
+    if (cfg.cma_periods != active_cfg[ctx].cma_periods && !cfg_restarts(active_cfg[ctx], cfg) && cfg.groups != 0 &&
+        sb_gen[ctx] == gen_now[ctx])
+      u_cover.event_seen(u_cover.EV_CMA_PERIODS_COMMIT);
   endfunction
 
   function automatic bit channels_idle();
@@ -518,6 +535,7 @@ module pf_tb;
   int sb_lock_lost[CONTEXTS];
   int sb_checked = 0;
   int sb_per_ctx[CONTEXTS];
+  bit masked_seen[CONTEXTS];  // a pilot-masked block came in this generation
 
   // Isolation runs record one pass and compare the next against it
   bit record_pass = 1'b0;
@@ -561,6 +579,7 @@ module pf_tb;
       sb_lock_symbols[c] = -1;
       sb_lock_lost[c] = 0;
       sb_per_ctx[c] = 0;
+      masked_seen[c] = 1'b0;
       held_seq[c] = -1;
       held_after_fall[c] = 0;
       held_again[c] = 0;
@@ -695,6 +714,14 @@ module pf_tb;
         u_cover.gap(block - last);
     end
     if (ch_source[ctx] == SOURCE_FULL_SCALE) u_cover.saturation(format);
+
+    // FIRST PILOT-MASKED BLOCK
+    // The model has just run this beat's block, so its probe gives that block's mask.
+    if (restart) masked_seen[ctx] = 1'b0;
+    if (!masked_seen[ctx] && pf_model_probe(ctx, 7) != 0) begin
+      masked_seen[ctx] = 1'b1;
+      u_cover.first_masked(format, groups);
+    end
     if (restart && soft_reset_seen[ctx]) begin
       u_cover.event_seen(u_cover.EV_FIRST_BEAT_AFTER_SOFT_RESET);
       soft_reset_seen[ctx] = 1'b0;

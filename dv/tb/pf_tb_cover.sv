@@ -115,12 +115,19 @@ module pf_tb_cover #(
     format_cp: coverpoint format {bins format[] = {[0 : 3]};}
   endgroup
 
+  // A generation's first pilot-masked block, by format and share
+  covergroup first_masked_cg with function sample (int format, int groups);
+    format_cp: coverpoint format {bins format[] = {[0 : 3]};}
+    share_cp: coverpoint groups {bins slots_4 = {1}; bins slots_32 = {8}; bins other = {[2 : 7]};}
+  endgroup
+
   localparam int EV_OVERFLOW = 0;
   localparam int EV_DRAIN_QUEUED = 1;
   localparam int EV_GLOBAL_RESET_TRAFFIC = 2;
   localparam int EV_SOFT_RESET_TRAFFIC = 3;
   localparam int EV_SOFT_RESET_PRESENTED = 4;
   localparam int EV_FIRST_BEAT_AFTER_SOFT_RESET = 5;
+  localparam int EV_CMA_PERIODS_COMMIT = 6;
 
   covergroup event_cg with function sample (int kind);
     kind_cp: coverpoint kind {
@@ -130,6 +137,7 @@ module pf_tb_cover #(
       bins soft_reset_traffic = {EV_SOFT_RESET_TRAFFIC};
       bins soft_reset_presented = {EV_SOFT_RESET_PRESENTED};
       bins first_beat_after_soft_reset = {EV_FIRST_BEAT_AFTER_SOFT_RESET};
+      bins cma_periods_mid_generation = {EV_CMA_PERIODS_COMMIT};
     }
   endgroup
 
@@ -139,6 +147,7 @@ module pf_tb_cover #(
   commit_cg      commit_cg_inst = new();
   small_large_cg small_large_cg_inst = new();
   saturation_cg  saturation_cg_inst = new();
+  first_masked_cg first_masked_cg_inst = new();
   event_cg       event_cg_inst = new();
 
   // The coverage file of a Verilator model holds unset counts for a
@@ -151,6 +160,7 @@ module pf_tb_cover #(
     commit_cg_inst.sample(-1, -1);
     small_large_cg_inst.sample(0);
     saturation_cg_inst.sample(-1);
+    first_masked_cg_inst.sample(-1, 0);
     event_cg_inst.sample(-1);
   end
 
@@ -176,6 +186,10 @@ module pf_tb_cover #(
 
   function automatic void saturation(int format);
     saturation_cg_inst.sample(format);
+  endfunction
+
+  function automatic void first_masked(int format, int groups);
+    first_masked_cg_inst.sample(format, groups);
   endfunction
 
   function automatic void event_seen(int kind);

@@ -69,7 +69,9 @@ package pf_tb_pkg;
     int llr_scale;
     int upd_log2;
     int mu_cma;
+    int mu_cma_half;  // step 1.5 * 2^-mu_cma
     int mu_dd;
+    int mu_dd_half;
     int adapt_en;
     int rde;
     int cma_periods;
@@ -88,7 +90,9 @@ package pf_tb_pkg;
     c.llr_scale = 16;
     c.upd_log2 = 4;
     c.mu_cma = 4;
+    c.mu_cma_half = 0;
     c.mu_dd = 3;
+    c.mu_dd_half = 0;
     c.adapt_en = 1;
     c.rde = 0;
     c.cma_periods = 64;
@@ -103,8 +107,9 @@ package pf_tb_pkg;
     case (index)
       0: return 32'(c.format & 3) | 32'(c.groups & 15) << 4 | 32'(c.pilot_period & 511) << 8 |
                 32'(c.llr_width4 & 1) << 20 | 32'(c.llr_scale & 255) << 24;
-      1: return 32'(c.upd_log2 & 7) | 32'(c.mu_cma & 31) << 4 | 32'(c.mu_dd & 31) << 10 |
-                32'(c.adapt_en & 1) << 15 | 32'(c.cma_periods & 4095) << 16 | 32'(c.rde & 1) << 28;
+      1: return 32'(c.upd_log2 & 7) | 32'(c.mu_cma_half & 1) << 3 | 32'(c.mu_cma & 31) << 4 |
+                32'(c.mu_dd_half & 1) << 9 | 32'(c.mu_dd & 31) << 10 | 32'(c.adapt_en & 1) << 15 |
+                32'(c.cma_periods & 4095) << 16 | 32'(c.rde & 1) << 28;
       2: return 32'(c.cma_radius & 16'hFFFF) | 32'(c.sym_level & 11'h7FF) << 16;
       default: return 32'(c.foe_alpha & 15) | 32'(c.foe_en & 1) << 4;
     endcase

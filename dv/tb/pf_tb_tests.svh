@@ -191,3 +191,4 @@ end
 `include "pf_test_egress_rule.svh"
 `include "pf_test_sym_level.svh"
 `include "pf_test_format_reconfig_28.svh"
+`include "pf_test_cma_hold.svh"

@@ -71,7 +71,7 @@ task automatic test_apb_unmapped();
   apb_write(ctx_addr(0, OFS_CFG0), 32'hFFFF_FFFF);
   expect_read(ctx_addr(0, OFS_CFG0), 32'hFF11_FFF3);
   apb_write(ctx_addr(0, OFS_CFG0 + 12'h4), 32'hFFFF_FFFF);
-  expect_read(ctx_addr(0, OFS_CFG0 + 12'h4), 32'h1FFF_FDF7);
+  expect_read(ctx_addr(0, OFS_CFG0 + 12'h4), 32'h1FFF_FFFF);
   apb_write(REG_ID, 32'h0);
   expect_read(REG_ID, ID_VALUE);
   apb_write(ctx_addr(0, OFS_ACT_CFG0), 32'h0);
