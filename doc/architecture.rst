@@ -156,7 +156,17 @@ Two forwarding paths keep the state exact:
   one.
 
 A block two or more cycles behind reads the registers after the write and
-needs no forwarding. Pushes that land after a block copied its tags can only
+needs no forwarding.
+
+Each pending entry's tag also holds the pilot state that its update carries.
+Per context the store keeps the state of the last applied update and the
+frame position of the next block, ``(cnt + P) mod N`` by one add and a
+conditional subtract. Both are flops read and written in the merge stage
+with the same forwarding as the taps, and the restart block starts them from
+not locked and zero. A block that applies an update takes that update's
+state. The store writes both into the descriptor it hands to the FFE, so
+the frequency estimator sees the frame state exactly ``D`` blocks or more
+after the block that left it, like the taps. Pushes that land after a block copied its tags can only
 target later blocks, so the copy never misses the block's own update.
 
 Updates from ``pf_adapt`` are registered once before the push. An update
@@ -211,9 +221,11 @@ saturates it.
      - ``w``: rounding and saturation, or for DP-BPSK ``sat(v_x + v_y)`` in
        the first polarization and zero in the second; the outer-pair flag
        from ``|v|^2``; the ring-pair flag
+   * - 1 to 3
+     - pilot lane mask from the descriptor's frame state (``pf_foe_mask``)
    * - 5
-     - square products of ``w``, or zero for a DP-8-QAM outer pair and a
-       DP-16-QAM pair with a middle-ring point
+     - square products of ``w``, or zero for a DP-8-QAM outer pair, a
+       DP-16-QAM pair with a middle-ring point and a pilot lane
    * - 6
      - ``q``: rounding and saturation
    * - 7
@@ -245,6 +257,17 @@ enough for the stage. The outer-pair flag adds the two square products of
 takes its square in the same stage from the pair sum, so the summing stages
 are shared by all formats.
 
+The ``v``, ``w`` and ``q`` stages each add their products and the rounding
+half in a carry-save row and one add. The add is split in two halves, with
+the upper half formed for both carries of the lower half. Both shifts are
+saturated side by side, and a format flag registered a stage ahead picks
+one. Written as plain adds, these stages were built as ripple chains
+wherever the synthesis tool's own estimate showed spare time, and its timing
+report is 100 to 230 ps more pessimistic than that estimate. The product
+``re*im`` of ``v`` and of ``w`` is registered as two products, one for each
+half of ``im``, because the whole product from the ``v`` register was the
+unit's worst path.
+
 Three per-context recurrences close in one stage each: the last symbols in
 stage 0, the average and its saturating block count in stage 9 and the phase
 accumulator in stage 26. The
@@ -259,6 +282,15 @@ enters as the carry-in of the carry-save row, in place of the constant 1 of
 the negation, so rounding adds no adder to the loop.
 A zero mean forces the angle to 0 through a flag that travels beside the
 CORDIC stages.
+
+The pilot lane mask takes the frame state and the frame position from the
+descriptor. Stage 1 forms ``qp - frame_pos``, stage 2 forms ``d`` and
+``d - N`` side by side with one add or subtract each, and stage 3 marks lane
+``k`` when ``k - d`` or ``k - (d - N)`` is 0, 1 or 2 and the state is
+locked, so no compare with ``N`` and no divide is needed. A block holds at
+most one pilot pair because ``P`` is below the shortest period, which a
+static check ties. The mask joins the DP-8-QAM and DP-16-QAM pair masks in
+zeroing the square products of stage 5.
 
 The vectoring CORDIC folds the pre-rotation into its first iteration. After
 the pre-rotation ``X`` is ``|x| + |y|`` and ``Y`` is ``+-(|y| - |x|)``,
@@ -300,6 +332,10 @@ alone with few ports.
      - 1 to 6
      - ``v``, ``w`` and ``q`` of both polarizations, the DP-8-QAM and
        DP-16-QAM pair masks
+   * - ``pf_foe_mask``
+     - 1
+     - 1 to 3
+     - pilot lanes of a pilot-masked block
    * - ``pf_foe_average``
      - 1
      - 7 to 10
@@ -537,7 +573,7 @@ indexed by context are ``[CONTEXTS-1:0]``.
 - ``issue_i`` (``pf_desc_t``) at 0, ``block_i`` (``in_block_t``) at 2
 - ``update_i`` (``pf_update_t``) from ``pf_adapt``
 - ``desc_o``, ``ext_o`` (``ext_block_t``), ``taps_o`` (``taps_t``) at
-  ``AT_FFE``
+  ``AT_FFE``, with the descriptor's ``frame`` and ``frame_pos`` filled in
 
 ``pf_ffe``: ``desc_i``, ``ext_i``, ``taps_i`` at ``AT_FFE``; ``desc_o``,
 ``y_o`` (``sym_block_t``) at ``AT_FOE``.
@@ -553,12 +589,16 @@ indexed by context are ``[CONTEXTS-1:0]``.
 - ``ffe_desc_i``, ``ffe_ext_i`` at ``AT_FFE``
 - ``y_desc_i``, ``y_i`` at ``AT_FOE`` (the FFE outputs)
 - ``feed_desc_i``, ``feed_i`` at ``AT_PILOT``
+- ``frame_i`` (``pf_frame_t``) at ``AT_DEMAP``, the pilot state that the
+  block leaves behind, put into the update of a block ending a period
 - ``update_o`` (``pf_update_t``) by ``t0 + UPDATE_DEADLINE``
 - ``dd_mode_o[c]`` the last block of ``c`` was past CMA mode (``LIVE`` bit 3)
 
 ``pf_pilot``: ``desc_i``, ``s_i`` at ``AT_PILOT``; ``desc_o``, ``w_o``
 (``sym_block_t``, stream X in index 0), ``pilot_mask_o`` (``P`` bits),
-``lock_o`` at ``AT_DEMAP``; ``locked_o[c]``, ``swapped_o[c]``,
+``lock_o`` and ``frame_valid_o``, ``frame_ctx_o``, ``frame_o``
+(``pf_frame_t``, the state after the block's last lane, ``qp`` zero when not
+locked) at ``AT_DEMAP``; ``locked_o[c]``, ``swapped_o[c]``,
 ``lock_acquired_o[c]``, ``lock_lost_o[c]``, ``slip_o[c]``.
 
 ``pf_demap``: ``desc_i``, ``w_i``, ``pilot_mask_i``, ``lock_i`` at
@@ -894,10 +934,12 @@ clock.
      - sum over the adapted lanes, gradient bank read
    * - 9
      - accumulate into the context's gradient, bank write
-   * - 10, 11
-     - step-size shift, rounding and saturation
-   * - 12
-     - orthogonality constraint, update registered at ``t0 + 70``
+   * - 10
+     - step factor ``(2 + half)*G``, a shift and an add
+   * - 11, 12
+     - shift by ``mu + 1``, rounding and saturation
+   * - 13
+     - orthogonality constraint, update registered at ``t0 + 71``
 
 The pipeline is split into modules of its own, so that each can be
 synthesized and laid out alone at the min build. ``pf_adapt`` holds no logic
@@ -922,7 +964,7 @@ window read and the update to their cycles.
      - both delay lines with their pointers, the ring radii beside the lanes
    * - ``pf_adapt_ctrl``
      - 1
-     - 0 to 13
+     - 0 to 14
      - descriptor line, period end, period count and mode, CMA radius, error
        choice flags, step size, update header
    * - ``pf_adapt_dd``
@@ -940,8 +982,8 @@ window read and the update to their cycles.
      - contribution register, gradient bank, forwarding and accumulate
    * - ``pf_adapt_step``
      - 1
-     - 10 to 12
-     - step-size shift, rounding, saturation and orthogonality constraint
+     - 10 to 13
+     - step factor, shift, rounding, saturation and orthogonality constraint
 
 Every module starts at a register, so the port budgets of a piece laid out
 alone fall on wiring or light logic. The window leaves the delay line from
@@ -955,7 +997,7 @@ own ``cma_periods`` and ``rde``, and travels with the block as three one-hot
 bits. ``dd_mode_o`` is the flag of the last block of each context.
 
 One ``pf_adapt_cma`` per output and adapted lane forms
-``sat(rnd(y*(R - m), 6), 12)`` against the nearest of three ascending radii
+``sat(rnd(y*(R - m), 6), 16)`` against the nearest of three ascending radii
 ``R``. The radii are worked out once per block from the snapshot:
 
 - In CMA mode all three are ``cma_radius``, so the choice has no effect.
@@ -993,16 +1035,27 @@ the gain, the product stage missed the clock by 54 ps
 register. Merging the gains and the choice into one stage to make room
 missed by 19 ps, because synthesis then shared one subtractor behind the
 choice. With four pieces no path of the unit is among the 20 worst of
-``pf_adapt``, which start at +234 ps in the gradient products of a filter.
+``pf_adapt``.
 
 The Y error is zero in CMA mode and, for DP-BPSK, in every mode. The same
 condition replaces the Y rows of the update by the constrained copies of the
 X rows in cycle 12. ``pf_adapt_ctrl`` registers the choice as two flags per
 output (decision-directed error, no error), and each filter makes the choice
-in front of its own error register. ``mu_dd`` applies in decision-directed
-mode and ``mu_cma`` in CMA and radius-directed mode.
+in front of its own error register. ``mu_dd`` and ``mu_dd_half`` apply in
+decision-directed mode and ``mu_cma`` and ``mu_cma_half`` in CMA and
+radius-directed mode.
 
-The gradient bank holds one set of ``4*TAPS`` complex 30-bit accumulators
+The decision-directed error (12 bits) is sign-extended to the 16 bits of the
+CMA and radius-directed error ahead of the choice. Each 16 by 8-bit gradient
+product is formed as two products, one per half of the error, and the two
+are added back in the lane sum, because the whole product missed the clock
+by 59 ps. The step factor ``(2 + half)*G`` has a stage of its own: with the
+shift by ``mu + 1`` in the same stage it missed by 24 ps, and folding the
+rounding into the orthogonality stage to save the cycle missed by 3 ps. The
+update is therefore registered at ``t0 + 71``, well inside
+``UPDATE_DEADLINE``.
+
+The gradient bank holds one set of ``4*TAPS`` complex 34-bit accumulators
 per context in flops. Blocks of one context can arrive back to back, so the
 bank is read in cycle 8 and written in cycle 9, and the sum register of
 cycle 9 closes the loop:

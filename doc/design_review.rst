@@ -12,7 +12,11 @@ from ready bits registered one cycle before. That reading found cases T1 to
 T6. The carry-save FFE, the ring radii formed ahead of the adaptation, the
 DP-16-QAM ring statistic of the frequency estimator and the split of the unit
 tops into modules were read the same way before they landed, which found
-cases T7 to T13. Each finding below gives the
+cases T7 to T13. The half step and 16-bit CMA error of the adaptation,
+with an estimate held until acquisition, were read the same way (T14 to
+T20). The held estimate was dropped when the floating-point trace put the
+DP-16-QAM estimate's error in the pilot pairs, and the pilot-masked
+statistic that replaced it got a reading of its own (T21 to T26). Each finding below gives the
 failing case, its severity, what was changed, the test or run that now
 covers it and the state of that test or run in the last ``.ci/run`` or long
 run. "Not yet covered" means no test in ``make test`` exercises the case
@@ -333,3 +337,127 @@ yet, and the known-issues list in the README carries it.
      - ``pf_model_selftest`` (average and mean rounding), ``unit_foe``
        (bit-exact against the model)
      - passes
+   * - T14
+     - An estimate held until block ``T = (cma_periods + 1)*U - 1 + D``
+       compared with the block index ``n``, which wraps at 2^16, returns to
+       acquisition every 65,536 blocks, and never leaves it when ``T`` is
+       above 65,535 (``cma_periods`` 1,024 at ``U`` = 64).
+     - medium
+     - None needed. The estimate held until acquisition was dropped before
+       its RTL, because the floating-point trace showed that it does not
+       remove the DP-16-QAM estimate's error (13 of 16 channel ranges with
+       and without it). The error comes from the pilot pairs (T21 to T26).
+     - floating-point runs of the channel ranges with the rule, in the
+       verification plan's table of adaptation misses
+     - not built
+   * - T15
+     - A commit that raises ``cma_periods`` after block ``T`` leaves the held
+       estimate's state undefined.
+     - medium
+     - None needed, as for T14.
+     - as T14
+     - not built
+   * - T16
+     - Whether the held estimate applies to every format or to DP-16-QAM
+       only was left to the runs, so the bit-exact model could not be
+       written.
+     - medium
+     - None needed, as for T14.
+     - as T14
+     - not built
+   * - T17
+     - A commit that clears ``rde`` or lowers ``cma_periods`` inside an
+       update period sums radius or CMA errors and decision-directed errors
+       in one gradient, which is then stepped with the step of the mode of
+       the block ending the period. With the 16-bit CMA error that one
+       update can be up to 16 times larger than before.
+     - medium
+     - Not changed. The step has followed the mode of the block ending the
+       period since the first plan, and both models and the RTL agree on
+       it. Software that changes ``rde`` or ``cma_periods`` of a running
+       context can take one mixed update. Listed in the README's known
+       issues.
+     - ``update_delay_corner``, ``settings_sweep`` (mode changes against
+       the model)
+     - listed
+   * - T18
+     - Setting ``adapt_en`` on a context whose CMA periods have all ended
+       while it was clear starts in decision-directed mode from
+       unadapted taps, because the CMA count runs whatever ``adapt_en``.
+     - medium
+     - Not changed, for the same reason as T17. A context that resumes
+       adaptation acquires again by a soft reset. Listed in the README's
+       known issues.
+     - none
+     - listed
+   * - T19
+     - The hand-over to decision-directed mode counts updates formed, not
+       applied, so with ``cma_periods`` at most ``ceil(D/U)`` no CMA update
+       has reached the taps when the mode changes.
+     - medium
+     - None needed. The recommended ``cma_periods`` (64 at eight groups,
+       256 at one group) are far above ``ceil(D/U)`` (6 and 3), and the
+       specification's recommended settings give them per share.
+     - ``make channel-ranges``, ``make channel-ranges-engine``
+     - see the README
+   * - T20
+     - The frequency section still started the average at the restart
+       block under the held estimate.
+     - low
+     - None needed, as for T14.
+     - as T14
+     - not built
+   * - T21
+     - The pilot lanes left out of the statistic were located by
+       ``cnt = (n*P) mod N``. ``n`` wraps at 2^16, so at ``N`` = 40 from
+       block 65,536 on the formula masks data lanes 0 and 1 and keeps the
+       pilot pair on lanes 7 to 9.
+     - high
+     - ``cnt`` is the frame position of the block's first lane, the pilot
+       unit's own count of symbols since the restart block modulo ``N``,
+       kept as a running count in the context store and carried in the
+       descriptor.
+     - ``pf_model_selftest`` (the count against an unwrapped index),
+       ``unit_ctx_store``
+     - passes; no test runs one context past 2^16 blocks
+   * - T22
+     - "Pilot-masked" could mean a block taking a locked frame state, or
+       one with a lane left out. At ``N`` = 256 the two put the DP-16-QAM
+       restart of the average at the first pilot-masked block four blocks
+       apart.
+     - medium
+     - A block is pilot-masked when its frame state is locked, whether or
+       not a lane is left out. The restart itself was dropped later, when
+       it put bit errors into DP-16-QAM after lock (verification plan,
+       adaptation misses).
+     - ``pf_model_selftest``
+     - passes
+   * - T23
+     - With ``adapt_en`` cleared, updates already formed still apply for up
+       to ``D`` blocks and can still change the frame state.
+     - low
+     - The specification says so.
+     - ``pf_model_selftest`` (``adapt_en`` cleared after lock)
+     - passes
+   * - T24
+     - With pilots off, ``(n*P) mod 0`` was undefined.
+     - low
+     - With ``pilot_period`` 0 no block is pilot-masked, and the count is 0.
+     - ``pf_model_selftest``, every top-level test with pilots off
+     - passes
+   * - T25
+     - A period below ``P`` would put two pilot pairs in one block.
+     - low
+     - None needed. A commit with ``pilot_period`` from 1 to 39 or above
+       256 is rejected (context registers in the interface specification).
+     - ``apb_unmapped`` (a commit with period 20 rejected, 40 taken)
+     - passes
+   * - T26
+     - The floating-point trial took the frame state of block ``b - D``;
+       the adopted rule takes it from the tap updates, with a lag of ``D``
+       to ``D + U - 1`` blocks.
+     - low
+     - The adopted rule was put into both models and the channel ranges
+       were run again before the RTL was checked against it.
+     - ``make channel-ranges``
+     - see the README

@@ -102,6 +102,13 @@ are bound into every top-level run and into the context store bench.
        by its own write of one
    * - ``cma_saturation``
      - a large CMA radius saturates the CMA error on both sides, bit-exact
+   * - ``cma_hold``
+     - one of eight 4-slot contexts keeps CMA for the whole run
+       (``cma_periods`` = 4095) on DP-16-QAM sent 6 dB below the recommended
+       level, and ``LIVE`` bit 3 stays clear. The seven others, in four formats
+       and three of them with half steps, lock on a residual frequency offset
+       with no bit error after lock. One lowers its ``cma_periods`` from 8 to
+       4 in CMA and must read past CMA before block 128
    * - ``bad_tdest``, ``apb_unmapped``
      - error paths (``bad_tdest`` runs on a six-context list, because no
        shipped build leaves a TDEST value unused)
@@ -306,7 +313,7 @@ line ``pf_tb: NAME lock at symbol X, E bit errors in B bits after lock``.
      - level, CMA radius and the radius-directed mode bit
    * - ``+llr_scale``, ``+llr_width4``
      - LLR scale and code width
-   * - ``+upd_log2``, ``+mu_cma``, ``+mu_dd``, ``+cma_periods``, ``+foe_alpha``
+   * - ``+upd_log2``, ``+mu_cma``, ``+mu_cma_half``, ``+mu_dd``, ``+mu_dd_half``, ``+cma_periods``, ``+foe_alpha``
      - optional, the format's testbench defaults otherwise
    * - ``+cycles``
      - cycle budget, 10^6 by default (every test takes it)
@@ -427,10 +434,15 @@ hit in ``build/coverage/holes.txt``.
    * - ``saturation_cg``
      - format
      - beats of a context fed full-scale samples
+   * - ``first_masked_cg``
+     - format, and share (4 slots, 32 slots, other)
+     - the beat of a generation's first block that the model marks as
+       pilot-masked in the frequency statistic
    * - ``event_cg``
      - egress overflow, drain with blocks queued, global reset in traffic,
        soft reset in traffic, soft reset with the head presented, first beat
-       after a soft reset
+       after a soft reset, a ``cma_periods`` commit once the generation's
+       blocks reach egress
      - the testbench's tasks
    * - ``ports_cg``
      - bad TDEST, APB error on a read and on a write, first cycle after the
@@ -540,6 +552,40 @@ case below was worked in the two models and then confirmed in the engine.
        With the CMA error kept to 16 bits the bit-exact model follows the
        floating-point model block for block, and both lock within 34,000
        symbols at 20 and 24 dB with the estimate on.
-     - Not fixed. The step mantissa and the wider CMA error change the
-       specification, both models and the adaptation RTL together, and the
-       delay itself is left for a review of the loop timing.
+     - The CMA and radius-directed error is carried on 16 bits, and both
+       steps take a half bit (``1.5 * 2^-mu``). At seven and eight groups
+       DP-16-QAM takes ``mu_cma`` 8 and ``mu_dd`` 4, both with the half
+       bit, and ``cma_periods`` 64. In the floating-point model with the
+       pilot-masked statistic (next row) this locked the channel at symbol
+       20,512 at 20 and 24 dB, and 4 of 8 seeds of it (1 of 8 with the
+       earlier settings). With the update delay forced to 48 blocks all 8
+       seeds locked, so the delay stays the limit.
+   * - ``channel-ranges``: DP-16-QAM at 100 kHz SOP rotation on 4 slots at
+       10 and 50 ps and on 32 slots at 10 ps, with the frequency estimate
+       on; the estimate read 2 to 16 times the 5 MHz offset after
+       acquisition
+     - The pilots. We traced the floating-point estimate block by block.
+       With the taps lagging a rotating polarization, each output keeps
+       crosstalk ``b`` from the other one. On data it averages out, but the
+       pilots are fixed (X sends ``(C, C)``, Y sends ``(C, -C)``), so the
+       pilot pair's ``v`` turns by about ``2 Im(b/a)``, 12 to 13 degrees in
+       every frame. The pilot pair and the two data-pilot pairs carried 27%
+       of the DP-16-QAM statistic and set its angle. With no offset and no
+       linewidth the 4-slot channel still read 7.6 MHz. Leaving out the
+       three pairs brought the estimate to 0.96 to 1.23 times the offset.
+       The blocks taken during CMA were not the cause (they read the same
+       bias as the decision-directed ones), and neither were the ``|y|^8``
+       weight, the ring bounds, the shift ``s_b``, the CMA hand-over or
+       clipping. Holding the estimate until the first decision-directed
+       update left 13 of 16 channels passing, as before.
+     - Once the frame is locked, the statistic leaves out the lanes whose
+       pair holds a pilot, with the frame state carried by the tap updates
+       (frequency offset in the interface specification). The average runs
+       on across the first pilot-masked block. Starting a DP-16-QAM
+       average again from zero there was tried first and put up to 89 bit
+       errors after lock into DP-16-QAM in ``formats_shares_min`` and 387
+       before the first step in ``slips_formats``, because the mean of the
+       first few blocks was too noisy. Dropping three or two quarters of it
+       there left one bit error in ``slips_formats``. With the average
+       running on, both models pass 14 of the 16 channel ranges, as with
+       either step.
