@@ -36,7 +36,6 @@ module pf_foe
   pf_format_e v_next_format;
   pf_format_e w_format;
   pf_format_e mask_format;
-  pf_format_e q_format;
   logic [PERIOD_W-1:0] pilot_qp;
   logic [PERIOD_W-1:0] pilot_pos;
   logic [PERIOD_W-1:0] pilot_period;
@@ -73,7 +72,6 @@ module pf_foe
       .v_next_format_o(v_next_format),
       .w_format_o     (w_format),
       .mask_format_o  (mask_format),
-      .q_format_o     (q_format),
       .pilot_qp_o     (pilot_qp),
       .pilot_pos_o    (pilot_pos),
       .pilot_period_o (pilot_period),
@@ -127,11 +125,6 @@ module pf_foe
       .before_i(before_value),
       .ring_o  (ring)
   );
-
-  // The lanes take their formats a stage early, so the tap at W_AT + 2 is left over.
-  logic unused_q_format;
-
-  assign unused_q_format = ^q_format;
 
   // PILOT LANES
   logic [P-1:0] pilot;

@@ -20,7 +20,6 @@ module pf_foe_desc_line
     output pf_format_e v_next_format_o,
     output pf_format_e w_format_o,
     output pf_format_e mask_format_o,
-    output pf_format_e q_format_o,
     output logic [PERIOD_W-1:0] pilot_qp_o,
     output logic [PERIOD_W-1:0] pilot_pos_o,
     output logic [PERIOD_W-1:0] pilot_period_o,
@@ -65,7 +64,6 @@ module pf_foe_desc_line
   assign v_next_format_o = stage_desc[V_AT+1].cfg.format;
   assign w_format_o      = stage_desc[W_AT].cfg.format;
   assign mask_format_o   = stage_desc[W_AT+1].cfg.format;
-  assign q_format_o      = stage_desc[W_AT+2].cfg.format;
 
   // PILOT LANES
   assign pilot_qp_o      = stage_desc[PILOT_AT].frame.qp;
