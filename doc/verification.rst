@@ -587,5 +587,6 @@ case below was worked in the two models and then confirmed in the engine.
        before the first step in ``slips_formats``, because the mean of the
        first few blocks was too noisy. Dropping three or two quarters of it
        there left one bit error in ``slips_formats``. With the average
-       running on, both models pass 14 of the 16 channel ranges, as with
-       either step.
+       running on, 13 of the 16 channel ranges pass in both models (14 with
+       the restart or with three quarters dropped, each failing a different
+       pair of DP-16-QAM channels). The figures are in the README.

@@ -27,13 +27,17 @@ configuration.
 - CMA acquisition with the orthogonality constraint, then decision-directed
   or radius-directed LMS, chosen per context. DP-BPSK keeps the constraint in
   every mode. An update formed from block `n` applies exactly at block
-  `n + D`, with `D` following the context's share.
+  `n + D`, with `D` following the context's share. Each step is `2^-mu` or
+  `1.5 * 2^-mu`, and the CMA and radius-directed error is 16 bits wide.
 - Feed-forward frequency estimate with an average that keeps its fraction
   bits and rounds its shift. DP-BPSK squares the sum of both outputs'
   differential products, so it separates on an elliptical polarization
   state. DP-QPSK takes the fourth power, DP-8-QAM the fourth power of its
   inner pairs only, and DP-16-QAM that of pairs on its inner and outer rings
   only (QPSK partitioning by `|y|^2` against bounds from `sym_level`).
+  Once the frame is locked, every format leaves the pilot pairs out of the
+  statistic, with the frame state carried to the estimator by the tap
+  updates.
 - Blind phase search with unwrap per polarization over the format's symmetry
   angle.
 - Pilot frame hunt over every frame position, which finds the pilot pair in
@@ -114,12 +118,11 @@ Each figure names the target that measured it. Nothing else is claimed.
 
 | result | value | measured by |
 |---|---|---|
-| accuracy reference point: DP-16-QAM, 6.8 GBd (16 slots), 500 kHz linewidth, 50 ps DGD | Es/N0 14.2 dB, where the floating-point model gives BER 2.0e-2 | `make accuracy-model` |
-| BER over 1,110,048 bits after acquisition, floating-point / bit-exact model | 2.044e-2 / 2.040e-2 (-0.2%, bound 10%) | `make accuracy-model` |
-| output SNR, floating-point / bit-exact model | 13.22 dB / 13.28 dB (+0.06 dB, bound 0.2 dB) | `make accuracy-model` |
-| the engine on the same vectors, bit-exact against the model | 5,500 beats, no mismatch; lock at symbol 7,968; 29,945 bit errors in 1,302,256 bits counted from lock | `make accuracy` (`accuracy_16qam`) |
-| same point with the frequency estimate off | BER 1.959e-2 / 2.053e-2 (+4.8%), SNR 13.30 / 13.24 dB | `make accuracy-model-nofoe` |
-| channel ranges: DP-QPSK and DP-16-QAM, 10 and 50 ps DGD, 10 and 100 kHz SOP, 4 and 32 slots, frequency estimate on | 12 of 16 channels lock within 65,536 symbols and pass in both models (lock symbols and BERs in `dv/py/README.rst`); 13 of 16 lock within 65,536 symbols through the engine, bit-exact, and the three DP-16-QAM channels on 4 slots at 100 kHz and on 32 slots at 50 ps and 100 kHz never lock | `make channel-ranges`, `make channel-ranges-engine` |
+| accuracy reference point: DP-16-QAM, 6.8 GBd (16 slots), 500 kHz linewidth, 50 ps DGD | Es/N0 14.2 dB, where the floating-point model gives BER 1.84e-2 | `make accuracy-model` |
+| BER over 1,110,048 bits after acquisition, floating-point / bit-exact model | 1.841e-2 / 2.018e-2 (+9.6%, bound 10%) | `make accuracy-model` |
+| output SNR, floating-point / bit-exact model | 13.31 dB / 13.20 dB (-0.11 dB, bound 0.2 dB) | `make accuracy-model` |
+| the engine on the same vectors, and the same point with the frequency estimate off | not run on this version | `make accuracy`, `make accuracy-model-nofoe` |
+| channel ranges: DP-QPSK and DP-16-QAM, 10 and 50 ps DGD, 10 and 100 kHz SOP, 4 and 32 slots, frequency estimate on | 13 of 16 channels lock within 65,536 symbols and pass in both models; DP-16-QAM on 4 slots at 100 kHz (10 and 50 ps) and on 32 slots at 50 ps and 10 kHz fail (known issues); the engine runs of the same channels were not run on this version | `make channel-ranges`; `make channel-ranges-engine` not run |
 | frame lock, DP-QPSK, pilot period 40 / 256 | 384 / 2,336 symbols | `make pilot_40 pilot_256` |
 | frame lock with the pilot pair at positions N-1 and 0 after a restart | 368 symbols at period 40, 424 at period 47 | `make pilot_pair_wrap` |
 | slip correction, 90-degree steps, one on a pilot | every step in all four formats corrected within two pilot periods; no bit error between lock and the first step in any format | `make slips_formats` |
@@ -128,8 +131,9 @@ Each figure names the target that measured it. Nothing else is claimed.
 | reacquisition after format commits mid pilot frame, 4-slot context beside seven others | 2,464 (DP-QPSK to DP-16-QAM), 2,496 (to DP-BPSK) and 2,496 (to DP-8-QAM) symbols, no bit error after relock, the other seven bit-identical to a recorded pass | `make format_reconfig` |
 | commit lowering `foe_alpha` from 9 to 1 | relock after 384 symbols | `make foe_alpha_commit` |
 | isolation, 8 contexts at 4 slots, one sink stalled 20,000 cycles | the other seven bit-identical to the model, DP-QPSK and mixed formats | `make multi_context_isolation multi_context_isolation_formats` |
-| CI on this 8-core machine with a cold compiler cache, loaded by gate-level and layout runs | lint, test and elab 930 s (the aim is 600 s; the four testbench builds at `-O1` take 510 to 600 s each); mutants and formal 656 s | `.ci/run` |
-| synthesis of the whole engine, default build, ASAP7 slow corner | 3,363,768 cells, 512,736 um2, worst setup slack -28 ps (not met), six endpoints, all the `w` terms of frequency estimator lanes | `make synth` |
+| one DP-16-QAM context held in CMA 6 dB low beside seven others, half steps on three | the held context never leaves CMA; the seven lock after 384 to 1,888 symbols with no bit error after lock; every beat bit-exact | `make cma_hold` |
+| CI on this 8-core machine with a cold compiler cache, with unit syntheses and model runs beside it | lint, test and elab 677 s, coverage report 1 s, mutants and formal 555 s: 1,233 s for the six targets, against an aim of half an hour | `.ci/run` |
+| synthesis of the whole engine, default build, ASAP7 slow corner | 3,517,334 cells, 534,957 um2, worst setup slack +44 ps (met), in the adaptation's gradient bank; the 20 worst paths (+44 to +60 ps) all start and end inside that bank, none between units | `make synth` |
 | worst setup slack of each unit alone | table below | `make synth-unit UNIT=...` |
 
 Synthesis of each unit alone, default build, ASAP7 slow corner, with buffer
@@ -138,7 +142,11 @@ period on every port of the unit, so a path from a unit input is later than
 inside the engine. The slack is the timing report's. `pf_bps` was
 synthesized again after its split into modules and gave the same figures,
 `pf_sched` after its commit legality moved into the step, and `pf_regs`
-after its counters came to take the clear after the adder.
+after its counters came to take the clear after the adder. `pf_foe` and
+`pf_adapt` were synthesized again on this version. `pf_ctx_store`,
+`pf_pilot`, `pf_regs`, `pf_sched` and `pf_egress` have changed since their
+rows were measured (the frame state, the half-step fields and the wider
+descriptor) and were not synthesized alone again.
 
 | unit | worst setup slack | kind of worst path | cells | area (um2) |
 |---|---|---|---|---|
@@ -147,11 +155,11 @@ after its counters came to take the clear after the adder.
 | `pf_ingress` | +78 ps | `s_axis_tvalid_i` to `drop_count_o`, port to port | 7,560 | 4,839 |
 | `pf_ctx_store` | +51 ps | merge of the update into the stored taps | 91,085 | 21,948 |
 | `pf_ffe` | +672 ps | final add of the accumulator (stage 4) | 1,319,161 | 196,407 |
-| `pf_foe` | +26 ps | `v` register to the `w` products | 395,292 | 59,042 |
+| `pf_foe` | +135 ps | alpha shift select to the average's read register | 427,391 | 63,103 |
 | `pf_bps` | +67 ps | rotator phasor register to its product | 989,072 | 135,554 |
 | `pf_pilot` | +191 ps | hunt table write in stage 1 | 92,742 | 14,928 |
 | `pf_demap` | +65 ps | pilot mask to the LLR register | 85,275 | 12,217 |
-| `pf_adapt` | +234 ps | filter error register to its gradient products | 317,934 | 54,940 |
+| `pf_adapt` | +114 ps | gradient half product to the lane sum's contribution register | 421,984 | 70,423 |
 | `pf_egress` | +273 ps | read pointer to `m_axis_tuser_o` | 44,143 | 9,135 |
 
 ### Layout
@@ -265,7 +273,7 @@ proved equal to its RTL by `make equiv-PIECE`.
 | `pf_adapt_ctrl` | 1,886 | 300 | 51% | 969 / 1,200 | 35 / 22 | 0 | 0 |
 | `pf_foe_input` | 4,780 | 634 | 56% | 738 / 1,090 | 20 / 29 | 0 | 0 |
 | `pf_foe_rings` | 9,286 | 1,294 | 48% | 324 / 892 | 47 / 19 | 0 | 0 |
-| `pf_foe_lane` | 6,924 | 935 | 48% | 436 / 942 | 60 / 40 | 0 | 0 |
+| `pf_foe_lane` | 7,953 | 1,064 | 47% | 420 / 937 | 62 / 34 | 0 | 0 |
 | `pf_foe_average` | 3,308 | 470 | 51% | 257 / 859 | 59 / 27 | 0 | 0 |
 | `pf_foe_ramp` | 1,922 | 293 | 51% | 431 / 938 | 55 / 23 | 0 | 0 |
 | `pf_foe_desc_line` | 8,224 | 1,352 | 49% | 1,138 / 1,273 | 43 / 18 | 0 | 0 |
@@ -304,6 +312,17 @@ since its row was written.
 The cells are those of the routed design without fill and tap cells, so
 they include the buffers of the clock tree and of timing repair.
 `pf_ctx_store` also holds 27 register file macros and `pf_foe_delay` nine.
+On this version only `pf_foe_lane` was laid out again, after its `v`, `w`
+and `q` stages moved to carry-save form, and met. The pieces that changed
+with the half step, the 16-bit CMA error and the frame state
+(`pf_adapt_cma`, `pf_adapt_grad`, `pf_adapt_bank`, `pf_adapt_step`,
+`pf_adapt_ctrl`, `pf_ctx_store`, `pf_pilot`, `pf_regs`, `pf_foe_average`,
+`pf_foe_desc_line`), the pieces that carry the wider descriptor
+(`pf_sched`, `pf_egress`, `pf_demap`, the descriptor lines of the FFE and
+the phase search) and the new `pf_foe_mask` were not laid out again, so
+their rows are those of the previous version. The min-build rows below are
+of the previous version too.
+
 `make pnr` also prints each piece's synthesized size. The largest are 41,196 (`pf_bps_dist`), 25,714 (`pf_ffe_lane`) and
 25,413 (`pf_pilot`). The flow's steps took at most 64 s per piece, in
 under 1 GB, and 16 pieces took about 17 minutes, one at a time, on a
@@ -319,81 +338,88 @@ loaded 8-core machine.
 ## Release status
 
 We do not call this block released. The checks below were run on the
-version in this repository, and the known issues that follow keep it from
-release: 425 MHz is not met in synthesis of the whole default build (by
-28 ps, in the frequency estimator's lanes), four DP-16-QAM channels of the
-channel ranges miss their target, and DP-16-QAM does not relock after a
-format commit at 28 slots (`format_reconfig_28`).
+version in this repository unless the row says otherwise, and the known
+issues that follow keep it from release: three
+DP-16-QAM channels of the channel ranges miss their target, DP-16-QAM does
+not relock after a format commit at 28 slots (`format_reconfig_28`), and
+the pieces changed by this version are not laid out again.
 
 | check | state | target |
 |---|---|---|
 | lint, Verilator `-Wall` and slang, three builds and the macro build | passes | `make lint` |
-| unit and top-level tests | 85 passed, 0 failed; `format_reconfig_28` runs as a known failure | `make test` |
+| unit and top-level tests | 86 passed, 0 failed; `format_reconfig_28` runs as a known failure | `make test` |
 | synthesis lint (latches, loops, undriven and multiply driven nets) | passes | `make elab` |
-| line, branch and cover-point coverage, 76 of 77 tests (without `format_reconfig_28`) | 96.0% / 93.9% / 98.8% (245 of 248 bins), target 90% met | `make coverage` |
-| formal proofs, min build | 4 of 4 properties proved (three by k-induction, one by PDR) | `make formal` |
-| planted faults, 33 rows | 32 killed, 1 waived as equivalent (m40, proved by `make mutant-proof-m40`), none survived | `make mutants` |
-| whole-engine synthesis at 425 MHz, default build | not met: -28 ps (six endpoints, total -62 ps), 3,363,768 cells, 512,736 um2 | `make synth` |
-| each unit alone at 425 MHz, default build | 11 of 11 units meet | `make synth-unit UNIT=...` |
-| whole-engine synthesis at 425 MHz, min build | met: +14 ps, 759,254 cells, 119,743 um2 | `make gate-synth` |
-| layout of the min build's pieces, WC and BC | 44 of 44 pieces met, no DRC, nothing unrouted | `make pnr` |
-| routed netlists equal to their RTL | 44 of 44 pieces proved | `make equiv` (within `make pnr`) |
-| gate-level top-level test, synthesized min build | `share_4` passes | `make gate-test` |
-| control outputs from an unknown start, synthesized min build | all known | `make reset-check` |
+| line, branch and cover-point coverage, 77 of 78 tests (without `format_reconfig_28`) | 96.4% / 94.2% / 98.8% (253 of 256 bins), target 90% met | `make coverage` |
+| formal proofs, min build | 4 of 4 properties proved (three by k-induction, one by PDR), the store's now with the frame state | `make formal` |
+| planted faults, 31 rows | 30 killed, 1 waived as equivalent (m40, proved by `make mutant-proof-m40`), none survived | `make mutants` |
+| whole-engine synthesis at 425 MHz, default build | met: +44 ps, 3,517,334 cells, 534,957 um2 | `make synth` |
+| each unit alone at 425 MHz, default build | 11 of 11 met when last run; `pf_foe` and `pf_adapt` run again on this version and meet, five changed units not run again | `make synth-unit UNIT=...` |
+| whole-engine synthesis at 425 MHz, min build | not run on this version (met by +14 ps on the previous one) | `make gate-synth` |
+| layout of the min build's pieces, WC and BC | 44 of 44 met on the previous version; on this one `pf_foe_lane` laid out again and met, the other changed pieces and the new `pf_foe_mask` not laid out | `make pnr` |
+| routed netlists equal to their RTL | proved for each piece laid out, `pf_foe_lane` on this version | `make equiv` (within `make pnr`) |
+| gate-level top-level test, synthesized min build | not run on this version | `make gate-test` |
+| control outputs from an unknown start, synthesized min build | not run on this version | `make reset-check` |
 | review findings | every row names its test or run and its state | `doc/design_review.rst` |
 
 ## Known issues
 
-- The whole engine misses 425 MHz in synthesis (`make synth`, default
-  build) by 28 ps, in 3,363,768 cells and 512,736 um2. The six failing
-  endpoints (-62 ps in all) are the `w` terms of frequency estimator lanes,
-  from the `v` register through the product and its ring-dependent
-  rounding shift. `pf_foe` alone meets by 26 ps, so this stage is at the
-  edge. An earlier run of this session, before the scheduler's commit
-  legality moved into the step and the counters' clear and the mean's zero
-  test were moved off their carry chains, missed by 198 ps from `pwrite_i`
-  into the scheduler. No timing has been run on the whole engine after
-  placement.
-- `.ci/run` takes 930 s for lint, test and elab on this machine with a cold
-  compiler cache, against an aim of ten minutes. The test program is split
-  into a task and a C++ function per test, and the top-level tests now run
-  in seconds, so the four testbench builds (510 to 600 s each at `-O1`, run
-  side by side) set the time. It was not measured on an idle machine.
+- The whole engine meets 425 MHz in synthesis (`make synth`) by 44 ps, and
+  by 1 ps in the synthesis tool's own estimate of the layout, whose latest
+  path is the same gradient bank loop. No timing has been run on the whole
+  engine after placement, and the worst report lists only its 20 worst
+  paths, so paths between units are known to have at least 60 ps of slack
+  and no more.
 - The synthesis tool's own estimate and its timing report disagree by 100 to
   350 ps on the large units, and small changes of the RTL move a unit's
   slack by 50 to 100 ps. The figures above are from the timing report.
-- `make channel-ranges` and `make channel-ranges-engine`: DP-16-QAM at 32
-  slots with 50 ps DGD and 100 kHz SOP rotation does not lock in either
-  model, with the frequency estimate on or off. Runs of both models with the
-  update delay forced to 1, 64 and 96 blocks (outside the make targets) put
-  the cause in the delay. With a one-block delay the channel locks in both
-  models. At `D` = 96, with the legal update period of 16 blocks, no
-  power-of-two step gives a usable lock in either model. A step
-  of 1.5 times a power of two together with a CMA error of 16 bits in place
-  of 12 lets both models lock within 34,000 symbols at `D` = 96. Neither is
-  in the specification or the RTL. The 12-bit CMA error saturates on the
-  outer 16-QAM ring at FFE gains above about 1.03, which is why the
-  bit-exact model lost lock at `D` = 64 where the floating-point one held.
-  The figures are in the verification plan under adaptation misses.
-- `make channel-ranges`: with the frequency estimate on, DP-16-QAM at 100
-  kHz SOP rotation also fails on 4 slots at 10 and 50 ps and on 32 slots at
-  10 ps. These three passed with the estimate off. The DP-16-QAM estimate
-  reads 2 to 16 times the 5 MHz offset of these vectors after acquisition,
-  and the bit-exact model never locks on 4 slots.
+- `make channel-ranges`: 13 of 16 channels pass in both models, against a
+  target of 16. DP-16-QAM on 4 slots at 100 kHz SOP rotation fails at 10 ps
+  (a late or lost lock at 20 dB) and at 50 ps (both models lose lock at
+  20 dB, BER 0.26 and 0.35), and DP-16-QAM on 32 slots at 50 ps and 10 kHz
+  fails the BER agreement on a count of 31 against 27 bit errors. Two
+  attempts were made on this version. The first held the estimate until
+  acquisition, and then restarted the DP-16-QAM average at the first
+  pilot-masked block. The second dropped three or two quarters of it
+  there. The best figure was 14 of 16 (restart, or three quarters dropped),
+  but each of those put bit errors into `slips_formats` or
+  `formats_shares_min`, so the landed rule lets the average run on. The
+  estimate's bias at 100 kHz was traced to the pilot pairs (verification
+  plan, adaptation misses), and the pilot-masked statistic removes it in
+  every traced run. The channel at 32 slots, 50 ps and 100 kHz, the miss of
+  the previous version, now locks in both models with the half-step
+  settings. `make channel-ranges-engine` was not run on this version.
+- DP-16-QAM at seven and eight groups has little margin: in the
+  floating-point model the recommended half-step settings locked the 32-slot
+  50 ps, 100 kHz channel on 4 of 8 seeds (1 of 8 with the previous
+  settings), and with the update delay forced to 48 blocks all 8. The
+  update delay (`D` = 84 and 96 blocks) is the limit there.
 - `format_reconfig_28` stays a known failure (`make format_reconfig_28`).
-  A 28-slot context at 11.9 GBd with 50 ps DGD, 100 kHz SOP rotation,
-  500 kHz linewidth and Es/N0 24 dB locks on DP-QPSK after 4,832 symbols,
-  with 15 bit errors in 108,376 bits before the change (the first eight
-  between symbols 4,887 and 5,369). After its commit to
-  DP-16-QAM in mid frame (restart block 1,025, frame position 32 of 64) it
-  has not relocked 82,400 symbols later, at the end of the file, although
-  it has left CMA. Every beat is bit-exact against the model, and the
-  4-slot context beside it is bit-identical to the recorded pass. This is
-  the weakness of the DP-16-QAM acquisition at large shares that the
-  channel ranges show at 32 slots.
-- `slips_formats` passes with little margin for DP-16-QAM. On its vectors
-  the bit-exact model has no bit error at `foe_alpha` 9 or 10 (the test
-  takes 10), one at 11, and hundreds at 12 or 13.
+  The 28-slot context locks on DP-QPSK after 4,704 symbols with 16 bit
+  errors in 108,872 bits before the change. After its commit to DP-16-QAM
+  in mid frame (restart block 1,025, frame position 32 of 64) it has not
+  relocked 82,400 symbols later. Every beat is bit-exact against the model,
+  and the 4-slot context beside it is bit-identical to the recorded pass.
+  The test keeps its settings (`mu_cma` 7, `mu_dd` 4, no half bits). With
+  the recommended seven-group settings the floating-point model locked the
+  DP-16-QAM part after 28,096 symbols, but with 79,219 bit errors in
+  420,864 bits after lock, where the test asks for none.
+- `make accuracy-model` meets its bound with little margin: the bit-exact
+  BER is 9.6% above the floating-point one (bound 10%), where the previous
+  version was 0.2% below. The floating-point BER fell from 2.04e-2 to
+  1.84e-2 with the pilot-masked statistic.
+- `slips_formats` passes with little margin for DP-16-QAM. Dropping two or
+  three quarters of the DP-16-QAM average at the first pilot-masked block
+  gave it one bit error before the first step.
+- A commit that clears `rde` or lowers `cma_periods` inside an update period
+  sums errors of two modes in one gradient and steps it with the step of the
+  mode of the block ending the period (review case T17). With the 16-bit
+  CMA error that one update can be up to 16 times larger than before.
+- Setting `adapt_en` on a context whose CMA periods all ended while it was
+  clear starts it in decision-directed mode from unadapted taps (review
+  case T18). A soft reset acquires again.
+- No test runs one context past 2^16 blocks, where the running frame
+  position and `(n*P) mod N` part (review case T21). The model self-test
+  and the store's unit bench check the running count.
 - The 4-bit LLR code is not measured against the accuracy bound.
 - DP-8-QAM's frequency range is an eighth of a turn per symbol, because its
   estimate takes the fourth power of the inner pairs. The inner-pair bound
