@@ -320,8 +320,9 @@ with the half step, the 16-bit CMA error and the frame state
 `pf_foe_desc_line`), the pieces that carry the wider descriptor
 (`pf_sched`, `pf_egress`, `pf_demap`, the descriptor lines of the FFE and
 the phase search) and the new `pf_foe_mask` were not laid out again, so
-their rows are those of the previous version. The min-build rows below are
-of the previous version too.
+their rows are those of the previous version. In the rows below, the min-build synthesis, the
+gate-level test and the reset check are of this version, and the
+equivalence row is of the previous one.
 
 `make pnr` also prints each piece's synthesized size. The largest are 41,196 (`pf_bps_dist`), 25,714 (`pf_ffe_lane`) and
 25,413 (`pf_pilot`). The flow's steps took at most 64 s per piece, in
@@ -330,9 +331,9 @@ loaded 8-core machine.
 
 | result | value | measured by |
 |---|---|---|
-| synthesis of the min build, ASAP7 slow corner | 759,254 cells, 119,743 um2, worst setup slack +14 ps (met), the frequency average's read register | `make gate-synth` |
-| `share_4` on the synthesized min build, against the model | pass, 600 beats checked | `make gate-test` |
-| control outputs from an unknown start, synthesized min build | known in all 65 checks, in reset and over 64 cycles after it | `make reset-check` |
+| synthesis of the min build, ASAP7 slow corner, this version | 831,453 cells, 130,486 um2, worst setup slack +40 ps (met), the adaptation's gradient bank | `make gate-synth` |
+| `share_4` on the synthesized min build, against the model, this version | pass, 600 beats checked | `make gate-test` |
+| control outputs from an unknown start, synthesized min build, this version | known in all 65 checks, in reset and over 64 cycles after it | `make reset-check` |
 | routed netlists proved equal to the RTL | 44 of 44 pieces | `make equiv` (within `make pnr`), and `make equiv-PIECE` for each piece laid out again |
 
 ## Release status
@@ -354,11 +355,11 @@ the pieces changed by this version are not laid out again.
 | planted faults, 31 rows | 30 killed, 1 waived as equivalent (m40, proved by `make mutant-proof-m40`), none survived | `make mutants` |
 | whole-engine synthesis at 425 MHz, default build | met: +44 ps, 3,517,334 cells, 534,957 um2 | `make synth` |
 | each unit alone at 425 MHz, default build | 11 of 11 met when last run; `pf_foe` and `pf_adapt` run again on this version and meet, five changed units not run again | `make synth-unit UNIT=...` |
-| whole-engine synthesis at 425 MHz, min build | not run on this version (met by +14 ps on the previous one) | `make gate-synth` |
+| whole-engine synthesis at 425 MHz, min build | met: +40 ps, 831,453 cells, 130,486 um2 | `make gate-synth` |
 | layout of the min build's pieces, WC and BC | 44 of 44 met on the previous version; on this one `pf_foe_lane` laid out again and met, the other changed pieces and the new `pf_foe_mask` not laid out | `make pnr` |
 | routed netlists equal to their RTL | proved for each piece laid out, `pf_foe_lane` on this version | `make equiv` (within `make pnr`) |
-| gate-level top-level test, synthesized min build | not run on this version | `make gate-test` |
-| control outputs from an unknown start, synthesized min build | not run on this version | `make reset-check` |
+| gate-level top-level test, synthesized min build | `share_4` passes, 600 beats against the model | `make gate-test` |
+| control outputs from an unknown start, synthesized min build | all known, 65 checks | `make reset-check` |
 | review findings | every row names its test or run and its state | `doc/design_review.rst` |
 
 ## Known issues
