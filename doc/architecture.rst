@@ -991,10 +991,14 @@ the RAM's read register and is registered again in each filter. Each filter
 also keeps its own copy of its output's error register. The copies cost
 about 1,100 flops over a single set.
 
-The period count and the mode flag of each context are flops, read and
-written in cycle 1. The mode is decided there from the count and the block's
-own ``cma_periods`` and ``rde``, and travels with the block as three one-hot
-bits. ``dd_mode_o`` is the flag of the last block of each context.
+The period count and the mode of each context's current period are flops,
+read and written in cycle 1. The restart block clears the count. At the
+first block of a period the mode is decided there from the count and the
+block's own ``cma_periods`` and ``rde`` and kept for the context, and the
+other blocks of the period take the kept mode. It travels with each block as
+three one-hot bits. The count advances at a period end only when the
+block's ``adapt_en`` is set. ``dd_mode_o`` is the flag of the last block of
+each context.
 
 One ``pf_adapt_cma`` per output and adapted lane forms
 ``sat(rnd(y*(R - m), 6), 16)`` against the nearest of three ascending radii

@@ -318,16 +318,31 @@ ends a period, whether or not an update is formed. At the end of a period::
 
   delta[o][i][t] = sat(rnd((2 + half)*G[o][i][t], mu + 1), 22)
 
-where ``mu`` and ``half`` follow the mode of the block ending the period
-(``mu_dd`` and ``mu_dd_half`` in decision-directed mode, ``mu_cma`` and
-``mu_cma_half`` in the other two). The step is ``2^-mu`` with ``half``
-clear and ``1.5*2^-mu`` with it set. ``(2 + half)*G`` is exact (35 bits), so
+where ``mu`` and ``half`` follow the period's mode (below) and are those of
+the block ending the period (``mu_dd`` and ``mu_dd_half`` in
+decision-directed mode, ``mu_cma`` and ``mu_cma_half`` in the other two).
+The step is ``2^-mu`` with ``half`` clear and ``1.5*2^-mu`` with it set. ``(2 + half)*G`` is exact (35 bits), so
 with ``half`` clear ``delta`` equals ``sat(rnd(G, mu), 22)``.
 
-A block is in CMA mode when fewer than ``cma_periods`` update periods have
-ended since the restart block (the count saturates at 4095). Otherwise it is
-in radius-directed mode when ``rde`` is set and in decision-directed mode
-when it is clear. The radius-directed error is formed like the CMA error and
+Each update period has one mode, decided at its first block (the block
+with ``n mod U = 0``) from that block's own ``cma_periods`` and ``rde``. The
+count is the number of blocks of the generation issued before it that ended
+a period with ``adapt_en`` set (saturating at 4095), a running count cleared
+by the restart block. The period is in CMA mode when the count is below
+``cma_periods``. Otherwise it is in radius-directed mode when ``rde`` is set
+and in decision-directed mode when it is clear. Every block of the period
+takes that mode, so one update never mixes the errors of two modes. A commit
+of ``rde`` or ``cma_periods`` therefore applies from the first period that
+starts at or after its first block, while a commit of a step field already
+sets the step of the period in which it lands. A mode is decided for every
+period, whatever ``adapt_en``. The count holds while ``adapt_en`` is clear,
+so a context whose adaptation was off since its restart starts in CMA mode
+when ``adapt_en`` is set. A context that had formed ``cma_periods`` updates
+before the pause resumes in its own mode on the taps it has, and a soft
+reset acquires again. Raising ``cma_periods`` above the count returns the
+context to CMA mode from the next period.
+
+The radius-directed error is formed like the CMA error and
 has its scale, so radius-directed mode takes the CMA step. For the same radial deviation it is 4 to 36 times the
 decision-directed error on the three 16-QAM rings at the recommended level,
 so a step chosen for decisions would make it unstable.
@@ -1017,7 +1032,7 @@ copy with the same layout.
      - LIVE
      - RO
      - 0
-     - [0] draining, [1] locked, [2] swapped, [3] the context's last processed block was past CMA (decision- or radius-directed, whatever adapt_en),
+     - [0] draining, [1] locked, [2] swapped, [3] the mode of the context's last processed block was past CMA (decision- or radius-directed, whatever adapt_en),
        [15:8] epoch, [19:16] generation, [30:24] update delay ``D``
    * - 0x20 to 0x2C
      - ACT_CFG0 to ACT_CFG3
