@@ -86,19 +86,22 @@ module pf_adapt_ctrl
 
   assign window_read_o = stage_desc[WINDOW_READ].valid;
 
-  // BLOCK INDEX AND PERIOD END
+  // BLOCK INDEX AND PERIOD BOUNDS
   logic [CONTEXTS-1:0][SEQ_W-1:0] restart_seq_q;
   logic [MASK_W-1:0] block_index;  // low bits of n
   logic [MASK_W-1:0] period_mask;
+  logic period_start;
   logic period_end;
+  logic starts_q;  // block starts an update period, cycle 1
 
   always_comb begin
     block_index = MASK_W'(desc_i.seq - restart_seq_q[desc_i.ctx]);
     if (desc_i.restart) begin
       block_index = '0;
     end
-    period_mask = ~({MASK_W{1'b1}} << desc_i.cfg.upd_log2);
-    period_end  = (block_index & period_mask) == period_mask;
+    period_mask  = ~({MASK_W{1'b1}} << desc_i.cfg.upd_log2);
+    period_start = (block_index & period_mask) == '0;
+    period_end   = (block_index & period_mask) == period_mask;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -110,42 +113,57 @@ module pf_adapt_ctrl
   end
 
   always_ff @(posedge clk_i) begin
+    starts_q <= period_start;
     ends_q[ST_COUNT] <= period_end;
   end
 
   // PERIOD COUNT AND MODE
+  // The mode is decided at the first block of a period and held for the
+  // rest of it. The past-CMA flag of the last block is both the period's
+  // flag and dd_mode_o.
   logic [CONTEXTS-1:0][CMA_PERIODS_W-1:0] periods_q;
   logic [CONTEXTS-1:0] past_cma_q;
+  logic [CONTEXTS-1:0] period_rde_q;  // rde of the period's first block
   logic [CMA_PERIODS_W-1:0] periods_before;
   logic [CMA_PERIODS_W-1:0] periods_after;
   logic block_past_cma;
+  logic block_rde;
 
   always_comb begin
     periods_before = periods_q[stage_desc[ST_COUNT].ctx];
     if (stage_desc[ST_COUNT].restart) begin
       periods_before = '0;
     end
-    block_past_cma = periods_before >= stage_desc[ST_COUNT].cfg.cma_periods;
-    periods_after  = periods_before;
-    if (ends_q[ST_COUNT] && (periods_before != '1)) begin
+
+    block_past_cma = past_cma_q[stage_desc[ST_COUNT].ctx];
+    block_rde = period_rde_q[stage_desc[ST_COUNT].ctx];
+    if (starts_q) begin
+      block_past_cma = periods_before >= stage_desc[ST_COUNT].cfg.cma_periods;
+      block_rde = stage_desc[ST_COUNT].cfg.rde;
+    end
+
+    periods_after = periods_before;
+    if (ends_q[ST_COUNT] && stage_desc[ST_COUNT].cfg.adapt_en && (periods_before != '1)) begin
       periods_after = periods_before + 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      periods_q  <= '0;
+      periods_q <= '0;
       past_cma_q <= '0;
+      period_rde_q <= '0;
     end else if (stage_desc[ST_COUNT].valid) begin
-      periods_q[stage_desc[ST_COUNT].ctx]  <= periods_after;
+      periods_q[stage_desc[ST_COUNT].ctx] <= periods_after;
       past_cma_q[stage_desc[ST_COUNT].ctx] <= block_past_cma;
+      period_rde_q[stage_desc[ST_COUNT].ctx] <= block_rde;
     end
   end
 
   always_ff @(posedge clk_i) begin
     cma_q[ST_MODE] <= !block_past_cma;
-    rde_q[ST_MODE] <= block_past_cma && stage_desc[ST_COUNT].cfg.rde;
-    dd_q[ST_MODE]  <= block_past_cma && !stage_desc[ST_COUNT].cfg.rde;
+    rde_q[ST_MODE] <= block_past_cma && block_rde;
+    dd_q[ST_MODE]  <= block_past_cma && !block_rde;
   end
 
   assign dd_mode_o = past_cma_q;
@@ -267,11 +285,24 @@ module pf_adapt_ctrl
   `PF_ASSERT_KNOWN_IF(RingKnown, ring_radius_i, desc_i.valid)
 
 `ifndef PF_ASSERT_OFF
+  // The count moves only at a period end with adapt_en set
+  logic count_kept;
+
+  assign count_kept = periods_after == periods_before;
+
+  `PF_ASSERT(CountAtPeriodEnd, stage_desc[ST_COUNT].valid && !ends_q[ST_COUNT] |-> count_kept)
+  `PF_ASSERT(CountNeedsAdapt,
+             stage_desc[ST_COUNT].valid && !stage_desc[ST_COUNT].cfg.adapt_en |-> count_kept)
+
   // Blocks counted since the last period end, checked against the period ends
-  // found from the sequence numbers, so every period yields at most one update.
+  // found from the sequence numbers, so every period yields at most one update
+  // and every block takes the mode of the first block of its period.
   logic [CONTEXTS-1:0][MASK_W:0] period_blocks_q;
   logic [MASK_W:0] period_blocks;
   logic [MASK_W:0] period_length;
+  logic [CONTEXTS-1:0][2:0] period_modes_q;
+  logic [2:0] delta_mode;
+  logic mode_kept;  // same mode as the context's previous block
 
   always_comb begin
     period_blocks = period_blocks_q[stage_desc[ST_DELTA].ctx] + 1'b1;
@@ -279,19 +310,25 @@ module pf_adapt_ctrl
       period_blocks = (MASK_W + 1)'(1);
     end
     period_length = (MASK_W + 1)'(1) << stage_desc[ST_DELTA].cfg.upd_log2;
+    delta_mode = {cma_q[ST_DELTA], rde_q[ST_DELTA], dd_q[ST_DELTA]};
+    mode_kept = delta_mode == period_modes_q[stage_desc[ST_DELTA].ctx];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       period_blocks_q <= '0;
+      period_modes_q  <= '0;
     end else if (stage_desc[ST_DELTA].valid) begin
       period_blocks_q[stage_desc[ST_DELTA].ctx] <= ends_q[ST_DELTA] ? '0 : period_blocks;
+      period_modes_q[stage_desc[ST_DELTA].ctx]  <= delta_mode;
     end
   end
 
   `PF_ASSERT(OneUpdatePerPeriod,
              stage_desc[ST_DELTA].valid |-> ends_q[ST_DELTA] == (period_blocks == period_length))
   `PF_ASSERT(UpdateAtPeriodEnd, update_valid_q |-> $past(ends_q[ST_DELTA]))
+  `PF_ASSERT(OneModePerPeriod,
+             stage_desc[ST_DELTA].valid && (period_blocks != (MASK_W + 1)'(1)) |-> mode_kept)
 `endif
 
 endmodule

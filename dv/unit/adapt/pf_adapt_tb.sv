@@ -11,8 +11,12 @@ module pf_adapt_tb;
   localparam int LargestRuns = 4;
   localparam int LargestPeriod = 1 << UPD_LOG2_MAX;  // blocks
   localparam int LargestSpacing = 3;  // cycles between its blocks, at most
+  localparam int ScriptedLog2[2] = '{2, 3};
+  localparam int ScriptedPeriods = 17;  // over both generations of a run
+  localparam int ScriptedSpacing = 3;
   localparam int MaxCycles = RandomBlocks + MaxDistance * MaxDistance * DistanceRepeats
-      + LargestRuns * LargestPeriod * LargestSpacing + 8 * Drain;
+      + LargestRuns * LargestPeriod * LargestSpacing
+      + 2 * ScriptedPeriods * (1 << ScriptedLog2[1]) * ScriptedSpacing + 12 * Drain;
   localparam int WatchdogCycles = MaxCycles + 400;
   localparam int Lead = AT_PILOT + 1;  // cycles from issue to the last input of a block
 
@@ -99,6 +103,9 @@ module pf_adapt_tb;
   int wide_errors;  // past 12 bits, short of saturation
   int half_updates[3];
   longint largest_gradient;
+  int kept_rde;  // blocks whose own rde differs from their period's
+  int kept_cma;  // blocks whose own cma_periods would give another mode
+  int resumed_in_cma;  // CMA updates after more than cma_periods periods with adapt_en clear
 
   // ERRORS
   // Radius-directed error with the nearest ring, the smaller on a tie. With
@@ -165,8 +172,11 @@ module pf_adapt_tb;
     int seq;
     int restart_seq;
     int periods;
-    bit past_cma;
+    int idle_periods;  // period ends with adapt_en clear since the last update
+    bit past_cma;  // mode of the current period
+    bit period_rde;
     bit held;  // no random restart or setting change
+    bit clipped;  // largest inputs and outputs
     bit restart_next;
     pf_cfg_t cfg;
     longint g_re[POLS][POLS][TAPS];
@@ -264,6 +274,7 @@ module pf_adapt_tb;
     context_state[ctx].seq = (context_state[ctx].seq + rand_range(1, 5)) % (1 << SEQ_W);
     context_state[ctx].restart_seq = context_state[ctx].seq;
     context_state[ctx].periods = 0;
+    context_state[ctx].idle_periods = 0;
     for (int o = 0; o < POLS; o++) begin
       for (int i = 0; i < POLS; i++) begin
         for (int t = 0; t < TAPS; t++) begin
@@ -282,6 +293,19 @@ module pf_adapt_tb;
     context_state[ctx].cfg.cma_periods = CMA_PERIODS_W'(1);
     context_state[ctx].cfg.cma_radius = '0;
     context_state[ctx].cfg.adapt_en = 1'b1;
+    context_state[ctx].held = 1'b1;
+    context_state[ctx].clipped = 1'b1;
+    context_state[ctx].restart_next = 1'b1;
+  endtask
+
+  // A generation whose settings change only where the caller commits them
+  task automatic scripted_generation(input int ctx, input int upd_log2, input int cma_periods,
+                                     input bit rde, input bit adapt_en);
+    new_generation(ctx);
+    context_state[ctx].cfg.upd_log2 = UPD_LOG2_W'(upd_log2);
+    context_state[ctx].cfg.cma_periods = CMA_PERIODS_W'(cma_periods);
+    context_state[ctx].cfg.rde = rde;
+    context_state[ctx].cfg.adapt_en = adapt_en;
     context_state[ctx].held = 1'b1;
     context_state[ctx].restart_next = 1'b1;
   endtask
@@ -321,7 +345,7 @@ module pf_adapt_tb;
 
     for (int i = 0; i < POLS; i++) begin
       for (int s = 0; s < SAMPLES + TAIL; s++) begin
-        if (context_state[ctx].held && i == 0) begin
+        if (context_state[ctx].clipped && i == 0) begin
           ext_at[cycle][i][s] = csample_t'{re: -128, im: -128};
         end else begin
           ext_at[cycle][i][s] = csample_t'(rand32());
@@ -330,7 +354,7 @@ module pf_adapt_tb;
     end
     for (int o = 0; o < POLS; o++) begin
       for (int k = 0; k < P; k++) begin
-        y_at[cycle][o][k] = context_state[ctx].held ? cplx_t'{re: 2047, im: 2047} :
+        y_at[cycle][o][k] = context_state[ctx].clipped ? cplx_t'{re: 2047, im: 2047} :
             ring_symbol(cfg);
       end
     end
@@ -352,10 +376,19 @@ module pf_adapt_tb;
       end
     end
 
-    // Mode of the block
+    // Mode of the period, decided at its first block
     n = (context_state[ctx].seq - context_state[ctx].restart_seq + (1 << SEQ_W)) % (1 << SEQ_W);
-    context_state[ctx].past_cma = context_state[ctx].periods >= int'(cfg.cma_periods);
-    mode = !context_state[ctx].past_cma ? ModeCma : cfg.rde ? ModeRde : ModeDd;
+    if (n % (1 << cfg.upd_log2) == 0) begin
+      context_state[ctx].past_cma   = context_state[ctx].periods >= int'(cfg.cma_periods);
+      context_state[ctx].period_rde = cfg.rde;
+    end else begin
+      if (context_state[ctx].past_cma && context_state[ctx].period_rde != cfg.rde) kept_rde++;
+      if (context_state[ctx].past_cma != (context_state[ctx].periods >= int'(cfg.cma_periods))) begin
+        kept_cma++;
+      end
+    end
+    mode = !context_state[ctx].past_cma ? ModeCma :
+        context_state[ctx].period_rde ? ModeRde : ModeDd;
     if (mode == ModeCma) begin
       radii[0] = longint'(cfg.cma_radius);
       count = 1;
@@ -396,9 +429,17 @@ module pf_adapt_tb;
       end
     end
 
-    // Period end
+    // Period end, counted only with adapt_en set
     if ((n + 1) % (1 << cfg.upd_log2) == 0) begin
-      if (context_state[ctx].periods < 4095) context_state[ctx].periods++;
+      if (!cfg.adapt_en) begin
+        context_state[ctx].idle_periods++;
+      end else begin
+        if (mode == ModeCma && context_state[ctx].idle_periods > int'(cfg.cma_periods)) begin
+          resumed_in_cma++;
+        end
+        context_state[ctx].idle_periods = 0;
+        if (context_state[ctx].periods < 4095) context_state[ctx].periods++;
+      end
       for (int o = 0; o < POLS; o++) begin
         for (int i = 0; i < POLS; i++) begin
           for (int t = 0; t < TAPS; t++) begin
@@ -480,6 +521,50 @@ module pf_adapt_tb;
     drain_started.push_back(started);
   endtask
 
+  // One block of the scripted context, then up to two cycles of others or
+  // bubbles. A gap of none puts two of its blocks back to back.
+  task automatic scripted_block(inout int cycle, input int focus);
+    issue_block(cycle, focus);
+    cycle++;
+    for (int gap = rand_range(0, ScriptedSpacing - 1); gap > 0; gap--) begin
+      if (CONTEXTS > 1 && rand32() % 3 != 0) begin
+        issue_block(cycle, (focus + rand_range(1, CONTEXTS - 1)) % CONTEXTS);
+      end
+      cycle++;
+    end
+  endtask
+
+  // Commits inside update periods. The first generation commits rde and
+  // cma_periods, each of which must wait for the next period, and clears
+  // adapt_en. The second starts with adapt_en clear, runs more than
+  // cma_periods periods and then sets it, so its first updates are CMA.
+  task automatic scripted_run(inout int cycle, input int focus, input int upd_log2);
+    int length;
+    int middle;
+    length = 1 << upd_log2;
+    middle = length / 2;
+
+    scripted_generation(focus, upd_log2, 2, 1'b1, 1'b1);
+    for (int n = 0; n < 7 * length; n++) begin
+      if (n == 2 * length + 1) context_state[focus].cfg.rde = 1'b0;
+      if (n == 3 * length + middle) context_state[focus].cfg.cma_periods = CMA_PERIODS_W'(6);
+      if (n == 4 * length + 1) context_state[focus].cfg.cma_periods = CMA_PERIODS_W'(1);
+      if (n == 5 * length - 1) context_state[focus].cfg.rde = 1'b1;
+      if (n == 5 * length + middle) context_state[focus].cfg.adapt_en = 1'b0;
+      scripted_block(cycle, focus);
+    end
+    end_phase(cycle);
+
+    scripted_generation(focus, upd_log2, 2, 1'b0, 1'b0);
+    for (int n = 0; n < 10 * length; n++) begin
+      if (n == 6 * length) end_phase(cycle);
+      if (n == 6 * length + middle) context_state[focus].cfg.adapt_en = 1'b1;
+      scripted_block(cycle, focus);
+    end
+    end_phase(cycle);
+    context_state[focus].held = 1'b0;
+  endtask
+
   task automatic build_stimulus();
     int cycle;
     cycle = 0;
@@ -512,8 +597,12 @@ module pf_adapt_tb;
         cycle += rand_range(1, LargestSpacing);
       end
       context_state[focus].held = 1'b0;
+      context_state[focus].clipped = 1'b0;
     end
     end_phase(cycle);
+    for (int run = 0; run < 2; run++) begin
+      scripted_run(cycle, rand_range(0, CONTEXTS - 1), ScriptedLog2[run]);
+    end
     cycles_used = cycle;
   endtask
 
@@ -592,6 +681,7 @@ module pf_adapt_tb;
     for (int c = 0; c < CONTEXTS; c++) begin
       context_state[c].started = 1'b0;
       context_state[c].held = 1'b0;
+      context_state[c].clipped = 1'b0;
       context_state[c].restart_next = 1'b0;
       context_state[c].gen = 0;
       context_state[c].seq = int'(rand32() % 65536);
@@ -648,6 +738,8 @@ module pf_adapt_tb;
              saturated_errors, wide_errors, half_updates[ModeCma], half_updates[ModeRde],
              half_updates[ModeDd]);
     $display("adapt: largest gradient component %0d", largest_gradient);
+    $display("adapt: %0d blocks kept their period's rde, %0d its CMA choice, %0d resumed in CMA",
+             kept_rde, kept_cma, resumed_in_cma);
     if (ties[0] == 0 || ties[1] == 0) $fatal(1, "a ring tie was never reached");
     if (chosen[0] == 0 || chosen[1] == 0 || chosen[2] == 0) $fatal(1, "a ring was never chosen");
     if (updates_by_mode[ModeRde] == 0 || updates_by_mode[ModeDd] == 0) begin
@@ -662,6 +754,10 @@ module pf_adapt_tb;
     if (largest_gradient < (longint'(1) <<< 31)) begin
       $fatal(1, "the largest gradient was never reached");
     end
+    if (kept_rde == 0 || kept_cma == 0) begin
+      $fatal(1, "no commit of rde or cma_periods inside a period");
+    end
+    if (resumed_in_cma == 0) $fatal(1, "adapt_en was never set after its CMA periods had passed");
     $display("PASS");
     $finish;
   end
