@@ -122,7 +122,7 @@ module pf_demap
     endcase
   endfunction
 
-  logic [P-1:0] mask_3_q;
+  logic [P-1:0][PILOTS_MAX:0] select_3_q;  // slot takes lane slot + skip
   logic lock_3_q;
   lane_scaled_t [P-1:0] scaled_3_q;
   logic [LLR_COUNT_W-1:0] count_3_q;
@@ -136,13 +136,53 @@ module pf_demap
         end
       end
     end
-    mask_3_q <= mask_2_q;
     lock_3_q <= lock_2_q;
     count_3_q <= LLR_COUNT_W'((int'(P) - $countones(
         mask_2_q
     )) * POLS * format_bits(
         desc_at[2].cfg.format
     ));
+  end
+
+  // PILOT COMPACTION SELECT
+  // Output slot j takes the j-th data lane, which is lane j, j+1 or j+2
+  // because a block holds at most two pilots. The pilot count ahead of each
+  // lane is formed a stage early, from mask_2_q, and as a log-depth scan,
+  // because a running count across the block does not fit in one cycle.
+  localparam int unsigned PILOT_COUNT_W = $clog2(PILOTS_MAX + 1);
+  localparam int unsigned SCAN_LEVELS = $clog2(P);
+
+  logic [PILOT_COUNT_W-1:0] pilot_scan[SCAN_LEVELS+1][P];
+  logic [PILOT_COUNT_W-1:0] pilots_before[P];
+  logic [P-1:0][PILOTS_MAX:0] select_d;
+
+  always_comb begin
+    pilot_scan[0][0] = '0;
+    for (int lane = 1; lane < P; lane++) begin
+      pilot_scan[0][lane] = PILOT_COUNT_W'(mask_2_q[lane-1]);
+    end
+    for (int level = 0; level < SCAN_LEVELS; level++) begin
+      for (int lane = 0; lane < P; lane++) begin
+        pilot_scan[level+1][lane] = pilot_scan[level][lane];
+        if (lane >= (1 << level)) begin
+          pilot_scan[level+1][lane] = pilot_scan[level][lane] + pilot_scan[level][lane-(1<<level)];
+        end
+      end
+    end
+    pilots_before = pilot_scan[SCAN_LEVELS];
+
+    select_d = '0;
+    for (int slot = 0; slot < P; slot++) begin
+      for (int skip = 0; skip <= PILOTS_MAX; skip++) begin
+        if (slot + skip < P) begin
+          select_d[slot][skip] = !mask_2_q[slot+skip] && (int'(pilots_before[slot+skip]) == skip);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    select_3_q <= select_d;
   end
 
   // STAGE 4: CODES AND PACKING
@@ -162,7 +202,6 @@ module pf_demap
   lane_codes_t [P-1:0] lane_codes;
   lane_codes_t [P-1:0] slot_codes;
   logic [P-1:0] slot_valid;
-  logic [$clog2(PILOTS_MAX+1)-1:0] pilots_before[P];
   logic [LLR_FIELDS-1:0][LLR_W-1:0] fields;
 
   always_comb begin
@@ -176,25 +215,16 @@ module pf_demap
     end
   end
 
-  // Pilot lanes are squeezed out: output slot j takes the j-th data lane,
-  // which is lane j, j+1 or j+2 because a block holds at most two pilots.
+  // Slot select
   always_comb begin
-    pilots_before[0] = '0;
-    for (int lane = 1; lane < P; lane++) begin
-      pilots_before[lane] = pilots_before[lane-1] + {1'b0, mask_3_q[lane-1]};
-    end
-
     for (int slot = 0; slot < P; slot++) begin
       slot_codes[slot] = '0;
-      slot_valid[slot] = 1'b0;
       for (int skip = 0; skip <= PILOTS_MAX; skip++) begin
-        if (slot + skip < P) begin
-          if (!mask_3_q[slot+skip] && (int'(pilots_before[slot+skip]) == skip)) begin
-            slot_codes[slot] = lane_codes[slot+skip];
-            slot_valid[slot] = 1'b1;
-          end
+        if (slot + skip < P && select_3_q[slot][skip]) begin
+          slot_codes[slot] = lane_codes[slot+skip];
         end
       end
+      slot_valid[slot] = |select_3_q[slot];
     end
   end
 
