@@ -33,8 +33,11 @@ module pf_pilot
   localparam int unsigned ROWS = HISTORY / P;
   localparam int unsigned ROW_W = TIME_W - LANE_W;
   localparam int unsigned BAD_W = $clog2(LOSS_FRAMES);
+  localparam int unsigned COPY_LANES = 8;  // lanes behind one register copy
+  localparam int unsigned COPIES = P / COPY_LANES;
 
   `PF_STATIC_ASSERT(PeriodAboveBlock, PERIOD_MIN > P, "a block must hold at most one pilot pair")
+  `PF_STATIC_ASSERT(WholeCopies, P % COPY_LANES == 0, "every register copy serves whole lanes")
   `PF_STATIC_ASSERT(HitsPowerOfTwo, LOCK_HITS == 2 ** $clog2(LOCK_HITS),
                     "the hunt length is a shift")
 
@@ -121,9 +124,38 @@ module pf_pilot
     s_in_q <= s_i;
   end
 
+  // STAGE 0: LANE WRAP POINTS
+  // The wrap point and offset of every lane, the restart row and the context
+  // selects of stage 1 are registered from the input descriptor, to keep the
+  // period arithmetic and the context decode out of the frame count loop.
+  position_t period_0;
+  logic [TIME_W-1:0] start_read_0;
+  logic [CONTEXTS-1:0] frame_select_q;  // clear on a restart
+  logic [ROW_W-1:0] restart_row_q;  // zero without a restart
+  logic [LANE_W-1:0] read_offset_q;
+  position_t [P:0] wrap_from_q;  // lowest count at which the lane wraps
+  position_t [P:0] wrap_offset_q;  // lane minus period
+
+  always_comb begin
+    period_0 = desc_at[0].cfg.pilot_period;
+    start_read_0 = TIME_W'(HISTORY) - TIME_W'(period_0);
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      frame_select_q[c] <= !desc_at[0].restart && (desc_at[0].ctx == CTX_W'(c));
+    end
+    restart_row_q <= desc_at[0].restart ? start_read_0[TIME_W-1:LANE_W] : '0;
+    read_offset_q <= start_read_0[LANE_W-1:0];
+    for (int lane = 0; lane <= P; lane++) begin
+      wrap_from_q[lane]   <= (period_0 >= PERIOD_W'(lane)) ? period_0 - PERIOD_W'(lane) : '0;
+      wrap_offset_q[lane] <= PERIOD_W'(lane) - period_0;
+    end
+  end
+
   // STAGE 1: FRAME POSITIONS AND HIT RUNS
   // The frame counters and the hunt table are read and written in this
-  // stage only, so blocks of one context may follow back to back.
+  // stage, so blocks of one context may follow back to back.
   frame_state_t [CONTEXTS-1:0] frame_q;
   hunt_entry_t [CONTEXTS-1:0][ROWS-1:0][P-1:0] table_q;
 
@@ -131,8 +163,7 @@ module pf_pilot
   frame_state_t frame_next;
   position_t period_in;
   logic pilots_in;
-  logic [TIME_W-1:0] start_read;
-  logic [LANE_W-1:0] read_offset;
+  hunt_entry_t [ROWS-1:0][P-1:0] rows;  // table of the block's context
   hunt_entry_t [2*P-1:0] window;
   hunt_entry_t [P-1:0] seen;
   hunt_entry_t [P-1:0] written;
@@ -142,34 +173,82 @@ module pf_pilot
   logic [P-1:0] before_near;
   position_t [P:0] position_in;
 
+  // Table read selects
+  // Each group of COPY_LANES lanes reads the hunt table through its own copy
+  // of the context and row selects. The copies are equal registers and need
+  // the keep attribute, or synthesis joins them into selects of some 2,000
+  // loads. The frame state is written only at the end of the cycle, so a
+  // block right behind a valid one of its own context takes the row after
+  // that block's.
+  logic [ROW_W-1:0] stored_row_0;
+  logic follow_0;
+  logic [COPIES-1:0][CONTEXTS-1:0] table_select;
+  logic [COPIES-1:0][ROWS-1:0] table_row;  // read row, one-hot
+
   always_comb begin
-    period_in   = desc_at[1].cfg.pilot_period;
-    pilots_in   = (period_in != '0);
-    start_read  = TIME_W'(HISTORY) - TIME_W'(period_in);
-    read_offset = start_read[LANE_W-1:0];
-    if (desc_at[1].restart) begin
-      frame.count = '0;
-      frame.write_row = '0;
-      frame.read_row = start_read[TIME_W-1:LANE_W];
-      frame.last_position = '0;
-      frame.last_near = 1'b0;
-    end else begin
-      frame = frame_q[desc_at[1].ctx];
+    stored_row_0 = frame_q[desc_at[0].ctx].read_row;
+    follow_0 = desc_at[1].valid && (desc_at[1].ctx == desc_at[0].ctx);
+  end
+
+  for (genvar g = 0; g < COPIES; g++) begin : g_table_select
+    (* keep *) logic [CONTEXTS-1:0] select_q;
+    (* keep *) logic [ROWS-1:0] row_q;
+
+    always_ff @(posedge clk_i) begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        select_q[c] <= (desc_at[0].ctx == CTX_W'(c));
+      end
+      if (desc_at[0].restart) begin
+        row_q <= ROWS'(1) << start_read_0[TIME_W-1:LANE_W];
+      end else if (follow_0) begin
+        row_q <= {row_q[ROWS-2:0], row_q[ROWS-1]};
+      end else begin
+        row_q <= ROWS'(1) << stored_row_0;
+      end
     end
+
+    assign table_select[g] = select_q;
+    assign table_row[g] = row_q;
+  end
+
+  always_comb begin
+    period_in = desc_at[1].cfg.pilot_period;
+    pilots_in = (period_in != '0);
+    frame = '0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (frame_select_q[c]) begin
+        frame = frame | frame_q[c];
+      end
+    end
+    frame.read_row = frame.read_row | restart_row_q;
 
     // Lane positions, lane P being lane 0 of the next block
     for (int lane = 0; lane <= P; lane++) begin
-      logic [PERIOD_W:0] sum;
-      sum = {1'b0, frame.count} + (PERIOD_W + 1)'(lane);
-      position_in[lane] = (sum >= {1'b0, period_in}) ? PERIOD_W'(sum - {1'b0, period_in}) :
-          PERIOD_W'(sum);
+      position_in[lane] = (frame.count >= wrap_from_q[lane]) ? frame.count + wrap_offset_q[lane] :
+          frame.count + PERIOD_W'(lane);
     end
 
     // Hit runs, from the entries one period ago
-    window = {
-      table_q[desc_at[1].ctx][frame.read_row+1'b1], table_q[desc_at[1].ctx][frame.read_row]
-    };
-    seen = window[read_offset+:P];
+    rows = '0;
+    for (int g = 0; g < COPIES; g++) begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (table_select[g][c]) begin
+          for (int row = 0; row < ROWS; row++) begin
+            rows[row][g*COPY_LANES+:COPY_LANES] |= table_q[c][row][g*COPY_LANES+:COPY_LANES];
+          end
+        end
+      end
+    end
+    window = '0;
+    for (int g = 0; g < COPIES; g++) begin
+      for (int row = 0; row < ROWS; row++) begin
+        if (table_row[g][row]) begin
+          window[g*COPY_LANES+:COPY_LANES] |= rows[row][g*COPY_LANES+:COPY_LANES];
+          window[P+g*COPY_LANES+:COPY_LANES] |= rows[(row+1)%ROWS][g*COPY_LANES+:COPY_LANES];
+        end
+      end
+    end
+    seen = window[read_offset_q+:P];
     for (int lane = 0; lane < P; lane++) begin
       logic hit;
       for (int pol = 0; pol < POLS; pol++) begin
@@ -250,8 +329,8 @@ module pf_pilot
   logic forward_d;
   logic forward_q;
 
-  // The context is decoded at the input into a register of its own, to keep
-  // this select off the context that drives the frame and table reads.
+  // The context is decoded at the input into a register of its own, apart
+  // from the selects of the frame and table reads.
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < CONTEXTS; c++) begin
       read_select_q[c] <= (desc_i.ctx == CTX_W'(c));
@@ -290,6 +369,8 @@ module pf_pilot
   position_t period;
   logic pilots_on;
   lock_state_t [1:0] source;  // read and forwarded state
+  position_t [COPIES-1:0][1:0] pilot_copy;  // by lane group and source
+  position_t [COPIES-1:0][1:0] next_copy;
   logic [1:0][P-1:0] pilot_match;
   logic [1:0][P-1:0] next_match;
   logic [1:0][P-1:0] hunt_done;
@@ -328,8 +409,8 @@ module pf_pilot
     source = {state_last_q, state_read_q};
     for (int side = 0; side < 2; side++) begin
       for (int lane = 0; lane < P; lane++) begin
-        pilot_match[side][lane] = (position_1_q[lane] == source[side].pilot_pos);
-        next_match[side][lane]  = (position_1_q[lane] == source[side].pilot_next);
+        pilot_match[side][lane] = (position_1_q[lane] == pilot_copy[lane/COPY_LANES][side]);
+        next_match[side][lane]  = (position_1_q[lane] == next_copy[lane/COPY_LANES][side]);
         hunt_done[side][lane]   = (source[side].hunt_left <= HUNT_W'(lane));
       end
     end
@@ -501,6 +582,22 @@ module pf_pilot
     state_last_q <= next;
   end
 
+  // The pilot positions of both sources are copied for each group of lanes,
+  // so that no register drives the compares of every lane. As with the table
+  // select, the keep attribute holds the equal copies apart.
+  for (genvar g = 0; g < COPIES; g++) begin : g_pilot_copy
+    (* keep *)position_t [1:0] pilot_q;
+    (* keep *)position_t [1:0] next_q;
+
+    always_ff @(posedge clk_i) begin
+      pilot_q <= {next.pilot_pos, state_read_d.pilot_pos};
+      next_q  <= {next.pilot_next, state_read_d.pilot_next};
+    end
+
+    assign pilot_copy[g] = pilot_q;
+    assign next_copy[g]  = next_q;
+  end
+
   // Per-lane correction and pilot mask
   sym_block_t sym_2_q;
   logic [P-1:0] lane_swap_2_q;
@@ -599,6 +696,7 @@ module pf_pilot
   `PF_ASSERT(OnePilotPair, desc_at[2].valid |-> ($countones(at_first) <= 1 && $countones(at_second)
                            <= 1))
   `PF_ASSERT(HuntOnlyWithPilots, (desc_at[2].valid && !pilots_on) |-> (next.state == LOCK_HUNT))
+  `PF_ASSERT(ReadRowForwarded, desc_at[1].valid |-> table_row[0] == ROWS'(1) << frame.read_row)
   `PF_ASSERT_KNOWN(StateKnown, state_q)
   `PF_ASSERT(FramePilotZero, (frame_valid_o && !frame_o.locked) |-> frame_o.qp == '0)
   `PF_ASSERT_KNOWN_IF(FrameKnown, frame_o, frame_valid_o)
