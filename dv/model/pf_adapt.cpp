@@ -29,12 +29,12 @@ Adapt::Adapt(const Params& params) : params_(params), gradient_(params.taps) { r
 
 void Adapt::restart() {
   gradient_ = TapSet(params_.taps);
-  periods_ = 0;
-  last_past_cma_ = false;
+  updates_ = 0;
+  mode_ = CMA;
 }
 
-Adapt::Mode Adapt::mode(const Config& cfg) const {
-  if (periods_ < cfg.cma_periods) return CMA;
+Adapt::Mode Adapt::next_mode(const Config& cfg) const {
+  if (updates_ < cfg.cma_periods) return CMA;
   return cfg.rde ? RADIUS : DECISION;
 }
 
@@ -75,9 +75,13 @@ bool Adapt::process(const Config& cfg, int64_t n, const Block& ext, const SymBlo
   const int syms = params_.syms;
   const int taps = params_.taps;
   const int off = ((taps - 1) / 2) % 2;
-  const Mode block_mode = mode(cfg);
+  const int64_t period = int64_t(1) << cfg.upd_log2;
+
+  // The first block of a period sets the mode of every block in it, so a commit of rde or
+  // cma_periods that lands mid-period waits for the next period.
+  if (n % period == 0) mode_ = next_mode(cfg);
+  const Mode block_mode = mode_;
   const bool orthogonal = block_mode == CMA || cfg.format == FMT_BPSK;
-  last_past_cma_ = block_mode != CMA;
 
   // GRADIENT
   for (int a = 0; a < ADAPT_SYMS; ++a) {
@@ -102,11 +106,10 @@ bool Adapt::process(const Config& cfg, int64_t n, const Block& ext, const SymBlo
   }
 
   // PERIOD END
-  const int64_t period = int64_t(1) << cfg.upd_log2;
   if ((n + 1) % period != 0) return false;
-  periods_ = std::min<int64_t>(periods_ + 1, 4095);
   const bool formed = cfg.adapt_en;
   if (formed) {
+    updates_ = std::min<int64_t>(updates_ + 1, MAX_UPDATES);
     const bool decision = block_mode == DECISION;
     const int mu = decision ? cfg.mu_dd : cfg.mu_cma;
     const bool half = decision ? cfg.mu_dd_half : cfg.mu_cma_half;

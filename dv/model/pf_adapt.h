@@ -12,16 +12,18 @@ class Adapt {
   static const int DD_ERR_BITS = 12;
   static const int CMA_ERR_BITS = 16;  // CMA and radius-directed
   static const int DELTA_BITS = 22;
+  static const int MAX_UPDATES = 4095;
 
   enum Mode { CMA, RADIUS, DECISION };
 
   explicit Adapt(const Params& params);
 
   void restart();
-  Mode mode(const Config& cfg) const;
-  bool dd_mode(const Config& cfg) const { return mode(cfg) != CMA; }
-  int periods_ended() const { return static_cast<int>(periods_); }
-  bool last_past_cma() const { return last_past_cma_; }
+  // Mode that a period starting with a block of cfg would take
+  Mode next_mode(const Config& cfg) const;
+  Mode mode() const { return mode_; }  // of the period of the last block
+  int updates_formed() const { return static_cast<int>(updates_); }
+  bool last_past_cma() const { return mode_ != CMA; }
 
   // Accumulates block n and returns true with the update when n ends a period
   bool process(const Config& cfg, int64_t n, const Block& ext, const SymBlock& y, const SymBlock& s,
@@ -39,8 +41,8 @@ class Adapt {
 
   Params params_;
   TapSet gradient_;
-  int64_t periods_ = 0;
-  bool last_past_cma_ = false;
+  int64_t updates_ = 0;  // saturates at MAX_UPDATES
+  Mode mode_ = CMA;
 };
 
 }  // namespace pf

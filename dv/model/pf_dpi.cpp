@@ -61,7 +61,7 @@ extern "C" int pf_model_update_legal(int groups, int upd_log2) {
   return cfg.update_legal() ? 1 : 0;
 }
 
-// Internal state for reports: 0 locked, 1 swapped, 2 periods ended, 3 slips, 4 pilot position,
+// Internal state for reports: 0 locked, 1 swapped, 2 updates formed, 3 slips, 4 pilot position,
 // 5 last block past CMA (LIVE bit 3), 6 largest component of the frequency average >> 8,
 // 7 last block pilot-masked in the frequency statistic
 extern "C" int pf_model_probe(int ctx, int item) {
@@ -69,7 +69,7 @@ extern "C" int pf_model_probe(int ctx, int item) {
   switch (item) {
     case 0: return c.pilot().locked();
     case 1: return c.pilot().swapped();
-    case 2: return c.adapt().periods_ended();
+    case 2: return c.adapt().updates_formed();
     case 3: return c.pilot().slip_events();
     case 4: return c.pilot().pilot_position();
     case 5: return c.adapt().last_past_cma();

@@ -595,9 +595,9 @@ struct AdaptCase {
 
   TapSet run(const Config& cfg, bool* formed, Adapt::Mode* mode) {
     Adapt adapt(params);
-    *mode = adapt.mode(cfg);
     TapSet delta(params.taps);
     *formed = adapt.process(cfg, 0, ext, y, s, d, theta, delta);
+    *mode = adapt.mode();
     return delta;
   }
 };
@@ -696,6 +696,134 @@ void test_modes() {
   const Config reset = Config::decode(0, 0x00408C44, 0, 0);
   check(reset.mu_cma == 4 && reset.mu_dd == 3 && !reset.mu_cma_half && !reset.mu_dd_half,
         "CFG1 reset steps", 4, reset.mu_cma);
+}
+
+// MODE PER UPDATE PERIOD
+struct ModeRun {
+  std::vector<Adapt::Mode> modes;  // per block
+  std::vector<int> updates;        // formed by the end of each block
+  std::vector<TapSet> deltas;      // per block, empty where none was formed
+};
+
+// The radius case of test_modes on U = 4, block by block, each block with its own configuration
+ModeRun mode_run(const std::vector<Config>& blocks) {
+  AdaptCase radius;
+  radius.y[0][0] = radius.y[1][0] = {300, -100};
+  Adapt adapt(radius.params);
+  ModeRun run;
+  for (size_t n = 0; n < blocks.size(); ++n) {
+    TapSet delta(radius.params.taps);
+    const bool formed =
+        adapt.process(blocks[n], n, radius.ext, radius.y, radius.s, radius.d, radius.theta, delta);
+    run.modes.push_back(adapt.mode());
+    run.updates.push_back(adapt.updates_formed());
+    run.deltas.push_back(formed ? delta : TapSet());
+  }
+  return run;
+}
+
+void check_modes(const ModeRun& run, const std::vector<Adapt::Mode>& expected, const char* what) {
+  char text[128];
+  for (size_t n = 0; n < expected.size() && n < run.modes.size(); ++n) {
+    std::snprintf(text, sizeof text, "%s, mode of block %d", what, static_cast<int>(n));
+    check(run.modes[n] == expected[n], text, expected[n], run.modes[n]);
+  }
+}
+
+void check_same_update(const ModeRun& a, const ModeRun& b, int n, const char* what) {
+  const TapSet& x = a.deltas[n];
+  const TapSet& y = b.deltas[n];
+  check(x.taps != 0 && y.taps != 0, what, 1, x.taps != 0 && y.taps != 0);
+  if (x.taps == 0 || y.taps == 0) return;
+  for (int o = 0; o < 2; ++o)
+    for (int i = 0; i < 2; ++i)
+      for (int t = 0; t < x.taps; ++t) check_point(x.at(o, i, t), y.at(o, i, t), what);
+}
+
+void test_period_modes() {
+  const Adapt::Mode C = Adapt::CMA, R = Adapt::RADIUS, D = Adapt::DECISION;
+  Config base;
+  base.format = FMT_16QAM;
+  base.upd_log2 = 2;
+  base.mu_cma = 0;
+  base.mu_dd = 0;
+  base.cma_radius = 1000;
+
+  // rde cleared at block 6, mid-period: radius-directed up to block 7
+  Config radius = base;
+  radius.cma_periods = 0;
+  radius.rde = 1;
+  Config decision = radius;
+  decision.rde = 0;
+  std::vector<Config> blocks(12, radius);
+  for (int n = 6; n < 12; ++n) blocks[n] = decision;
+  const ModeRun cleared = mode_run(blocks);
+  check_modes(cleared, {R, R, R, R, R, R, R, R, D, D, D, D}, "rde cleared mid-period");
+  const ModeRun held = mode_run(std::vector<Config>(8, radius));
+  check_same_update(cleared, held, 7, "update of the period with rde cleared mid-period");
+  check(!(cleared.deltas[11].at(0, 0, 3) == held.deltas[7].at(0, 0, 3)),
+        "decision-directed update after it", 1, 0);
+
+  // rde set at block 9: decision-directed up to block 11
+  for (int n = 0; n < 12; ++n) blocks[n] = n < 9 ? decision : radius;
+  check_modes(mode_run(blocks), {D, D, D, D, D, D, D, D, D, D, D, D}, "rde set mid-period");
+
+  // cma_periods 3 lowered to 1 at block 5: two updates are formed by block 8, which starts past CMA
+  Config three = base;
+  three.cma_periods = 3;
+  Config one = base;
+  one.cma_periods = 1;
+  for (int n = 0; n < 12; ++n) blocks[n] = n < 5 ? three : one;
+  const ModeRun lowered = mode_run(blocks);
+  check_modes(lowered, {C, C, C, C, C, C, C, C, D, D, D, D}, "cma_periods lowered mid-period");
+  check(lowered.updates[7] == 2, "updates formed by block 7", 2, lowered.updates[7]);
+  check_same_update(lowered, mode_run(std::vector<Config>(8, three)), 7,
+                    "CMA update of the period with cma_periods lowered mid-period");
+
+  // cma_periods 0 raised to 2 at block 2: the first period stays decision-directed
+  Config none = base;
+  none.cma_periods = 0;
+  Config two = base;
+  two.cma_periods = 2;
+  for (int n = 0; n < 12; ++n) blocks[n] = n < 2 ? none : two;
+  check_modes(mode_run(blocks), {D, D, D, D, C, C, C, C, D, D, D, D}, "cma_periods raised mid-period");
+
+  // adapt_en clear for three periods: no update formed and the count stays 0
+  Config idle = two;
+  idle.adapt_en = 0;
+  blocks.assign(24, two);
+  for (int n = 0; n < 12; ++n) blocks[n] = idle;
+  const ModeRun resumed = mode_run(blocks);
+  check_modes(resumed, {C, C, C, C, C, C, C, C, C, C, C, C, C, C, C, C, C, C, C, C, D, D, D, D},
+              "adapt_en set at block 12");
+  for (int n = 0; n < 12; ++n) {
+    check(resumed.updates[n] == 0, "count frozen while adapt_en is clear", 0, resumed.updates[n]);
+    check(resumed.deltas[n].taps == 0, "no update while adapt_en is clear", 0, resumed.deltas[n].taps);
+  }
+  check(resumed.updates[15] == 1 && resumed.updates[19] == 2, "count after adapt_en is set", 2,
+        resumed.updates[19]);
+
+  // adapt_en set at block 14: the period of blocks 12 to 15 ends with it set and counts
+  for (int n = 0; n < 24; ++n) blocks[n] = n < 14 ? idle : two;
+  const ModeRun late = mode_run(blocks);
+  check(late.updates[13] == 0 && late.updates[15] == 1, "update formed at the end of block 15", 1,
+        late.updates[15]);
+  check(late.modes[19] == C && late.modes[20] == D, "past CMA from block 20", D, late.modes[20]);
+
+  // adapt_en cleared past CMA: the mode stays past CMA
+  for (int n = 0; n < 24; ++n) blocks[n] = n < 12 ? two : idle;
+  const ModeRun stopped = mode_run(blocks);
+  check(stopped.updates[23] == 3 && stopped.modes[23] == D, "past CMA with adapt_en cleared", D,
+        stopped.modes[23]);
+
+  // The count saturates at 4095, which cma_periods 4095 then reaches
+  Config every = base;
+  every.upd_log2 = 0;
+  every.cma_periods = 4095;
+  const ModeRun saturated = mode_run(std::vector<Config>(4100, every));
+  check(saturated.updates.back() == 4095, "count saturates at 4095", 4095, saturated.updates.back());
+  check(saturated.modes[4094] == C && saturated.modes[4095] == D, "past CMA after 4095 updates", D,
+        saturated.modes[4095]);
 }
 
 // LARGEST GRADIENT
@@ -1103,6 +1231,7 @@ int main() {
   test_step();
   test_update_delay();
   test_modes();
+  test_period_modes();
   test_largest_gradient();
   test_bps();
   test_cordic();

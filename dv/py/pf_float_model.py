@@ -15,6 +15,7 @@ INNER_PAIR = 8  # |v|^2 bound of two DP-8-QAM inner points over level^4, twice t
 RING_BOUNDS = (6, 14)  # DP-16-QAM |y|^2 bounds over level^2 of the inner and the outer ring
 
 HUNT, VERIFY, LOCKED = range(3)
+MAX_UPDATES = 4095  # the count of updates formed saturates here
 
 
 @dataclass
@@ -235,6 +236,8 @@ class Receiver:
         self.taps[0, 0, cfg.centre] = self.taps[1, 1, cfg.centre] = 1.0
         self.tail = np.zeros((2, cfg.taps - 1), complex)
         self.gradient = np.zeros_like(self.taps)
+        self.updates = 0            # formed in this generation, saturating at MAX_UPDATES
+        self.mode = "cma"           # of the period of the last block
         self.pending = {}
         self.pending_frame = {}
         self.frame = (False, 0)     # (locked, qp) carried by the last applied update
@@ -318,15 +321,22 @@ class Receiver:
                 angle[pol, j * cfg.sub_syms:(j + 1) * cfg.sub_syms] = unwrapped * cfg.symmetry / cfg.phases
         return z * np.exp(-1j * angle), angle
 
-    def adapt(self, y, s, theta, windows, cma):
+    def period_mode(self):
+        """Mode of a period that starts now, from the updates formed so far and this block's settings."""
+        if self.updates < self.cfg.cma_periods:
+            return "cma"
+        return "rde" if self.cfg.rde else "dd"
+
+    def adapt(self, y, s, theta, windows):
         cfg = self.cfg
         k = self.adapted
+        cma = self.mode == "cma"
         # DP-BPSK keeps the orthogonality constraint in every mode
         constrained = cma or cfg.format == "bpsk"
         if cma:
             error = np.zeros((2, k.size), complex)
             error[0] = y[0, k] * (cfg.cma_radius - np.abs(y[0, k]) ** 2 / 256) / 64
-        elif cfg.rde:
+        elif self.mode == "rde":
             m = np.abs(y[:, k]) ** 2 / 256
             error = y[:, k] * (ring_radius(m, cfg.format, cfg.sym_level) - m) / 64
         else:
@@ -340,7 +350,8 @@ class Receiver:
             return None
         target = None
         if cfg.adapt_en:
-            delta = self.gradient * step(cfg, cma or cfg.rde) * 2.0 ** -20
+            self.updates = min(self.updates + 1, MAX_UPDATES)
+            delta = self.gradient * step(cfg, self.mode != "dd") * 2.0 ** -20
             if constrained:
                 delta[1, 1] = np.conj(delta[0, 0, ::-1])
                 delta[1, 0] = -np.conj(delta[0, 1, ::-1])
@@ -356,13 +367,15 @@ class Receiver:
         if n in self.pending:
             self.taps += self.pending.pop(n)
             self.frame = self.pending_frame.pop(n)
-        cma = n // cfg.period < cfg.cma_periods
+        # A commit of rde or cma_periods that lands mid-period takes effect at the next period
+        if n % cfg.period == 0:
+            self.mode = self.period_mode()
 
         y, windows = self.ffe(samples)
         z, phi = self.foe(y)
         s, bps_angle = self.bps(z)
         theta = phi + bps_angle
-        target = self.adapt(y, s, theta, windows, cma)
+        target = self.adapt(y, s, theta, windows)
 
         output = s.copy()
         removed = np.zeros(cfg.syms, bool)
@@ -379,6 +392,6 @@ class Receiver:
             self.pending_frame[target] = (state, getattr(self.lock, "pilot", 0))
         self.block_index += 1
         return {"y": y, "s": s, "output": output, "removed": removed, "locked": locked,
-                "metrics": metrics(output, cfg.format, cfg.sym_level), "cma": cma,
+                "metrics": metrics(output, cfg.format, cfg.sym_level), "cma": self.mode == "cma",
                 "frequency": np.angle(self.foe_average) / cfg.power, "statistic": self.statistic,
                 "average": self.foe_average, "pilot_masked": self.pilot_masked}

@@ -100,6 +100,29 @@ check("half step at mu 0 and 7", model.step(model.Settings(mu_dd=0, mu_dd_half=T
       and model.step(model.Settings(mu_cma=7, mu_cma_half=True), True) == 1.5 / 128)
 check("radius-directed takes the CMA step", model.step(model.Settings(mu_cma=5, mu_dd=2), True) == 2.0 ** -5)
 
+# MODE PER UPDATE PERIOD
+def period_modes(changes, blocks=24, **settings):
+    """Mode of each block on U = 4, with the settings changed at the blocks given."""
+    receiver = model.Receiver(model.Settings(format="16qam", syms=8, groups=1, upd_log2=2, **settings))
+    noise = np.random.default_rng(6).normal(0, 30, (blocks, 2, 16, 2))
+    modes, updates = [], []
+    for n in range(blocks):
+        for name, value in changes.get(n, {}).items():
+            setattr(receiver.cfg, name, value)
+        receiver.block(noise[n, ..., 0] + 1j * noise[n, ..., 1])
+        modes.append(receiver.mode)
+        updates.append(receiver.updates)
+    return modes, updates
+
+
+modes, _ = period_modes({6: {"rde": False}}, blocks=12, cma_periods=0, rde=True)
+check("rde cleared mid-period waits for the next period", modes == ["rde"] * 8 + ["dd"] * 4)
+modes, _ = period_modes({5: {"cma_periods": 1}}, blocks=12, cma_periods=3)
+check("cma_periods lowered mid-period waits for the next period", modes == ["cma"] * 8 + ["dd"] * 4)
+modes, updates = period_modes({12: {"adapt_en": True}}, cma_periods=2, adapt_en=False)
+check("count frozen while adapt_en is clear", updates[:12] == [0] * 12 and updates[15] == 1 and updates[19] == 2)
+check("CMA first once adapt_en is set", modes == ["cma"] * 20 + ["dd"] * 4)
+
 # PILOT LANES OF THE FREQUENCY STATISTIC
 def pilot_lanes(period, n, qp, locked=True):
     receiver = model.Receiver(model.Settings(syms=32, pilot_period=period))
