@@ -109,6 +109,24 @@ are bound into every top-level run and into the context store bench.
        and three of them with half steps, lock on a residual frequency offset
        with no bit error after lock. One lowers its ``cma_periods`` from 8 to
        4 in CMA and must read past CMA before block 128
+   * - ``adapt_resume``
+     - a DP-QPSK context sent 2.5 dB below the recommended level runs 12
+       update periods with ``adapt_en`` clear, 4 more than its
+       ``cma_periods``, and ``LIVE`` bit 3 must still be clear. It locks on
+       the initial taps meanwhile, which decide DP-QPSK right at that level.
+       A commit then sets ``adapt_en`` without a restart, and the context
+       must read CMA right after the commit and past CMA from the period that
+       follows its eighth update. It must keep its lock with no bit error
+       through CMA and the hand-over, beside seven contexts in four formats
+   * - ``mode_commit``
+     - a DP-16-QAM context with ``rde`` set lowers ``cma_periods`` from 32 to
+       12 in its 17th update period, while still in CMA, and clears ``rde``
+       in its 31st. Each commit is timed to land in mid-period, the log gives
+       the block at which it was applied and its place in the period, and a
+       commit that lands at a period's first block fails the test. The
+       context turns radius-directed at the 18th period, where ``LIVE`` bit 3
+       must be set, and decision-directed at the 32nd. Every context keeps
+       its lock with no bit error after lock
    * - ``bad_tdest``, ``apb_unmapped``
      - error paths (``bad_tdest`` runs on a six-context list, because no
        shipped build leaves a TDEST value unused)
@@ -326,8 +344,10 @@ Floating-point model checks
 ---------------------------
 
 ``dv/py/test_pf_float_model.py`` (``py_float_model``) runs the pilot lock on
-synthetic lanes, the decisions, metrics and labels, and short links of every
-format through the floating-point model, each against a BER bound.
+synthetic lanes, the decisions, metrics and labels, the mode of each update
+period when ``rde``, ``cma_periods`` or ``adapt_en`` change in mid-period,
+and short links of every format through the floating-point model, each
+against a BER bound.
 
 DP-BPSK on an elliptical polarization state once failed there with the
 frequency estimate on (BER 0.5). Sent as ``x = (a + jb)/sqrt(2)`` and
@@ -442,8 +462,11 @@ hit in ``build/coverage/holes.txt``.
      - egress overflow, drain with blocks queued, global reset in traffic,
        soft reset in traffic, soft reset with the head presented, first beat
        after a soft reset, a ``cma_periods`` commit once the generation's
-       blocks reach egress
-     - the testbench's tasks
+       blocks reach egress, an ``rde`` or ``cma_periods`` commit whose first
+       block is not the first of its update period, and ``adapt_en`` set on
+       a context whose generation had at least ``cma_periods`` period ends
+       with it clear
+     - the testbench's tasks, and the beats of the first block of each epoch
    * - ``ports_cg``
      - bad TDEST, APB error on a read and on a write, first cycle after the
        global reset with a beat, an APB setup read or write, or an APB access

@@ -163,6 +163,12 @@ KNOWN_FAIL += format_reconfig_28
 $(eval $(call pf_tb_test,cma_hold,cma_hold,rtl/pf_build_default.f))
 TESTS += cma_hold
 
+# ADAPTATION MODE PER UPDATE PERIOD
+# adapt_resume sets adapt_en on a context that ran 12 periods without it, and mode_commit lowers
+# cma_periods and clears rde, each in mid-period.
+$(foreach t,adapt_resume mode_commit,$(eval $(call pf_tb_test,$(t),$(t),rtl/pf_build_default.f)))
+TESTS += adapt_resume mode_commit
+
 # MODEL SELF-CHECK
 .PHONY: pf_model_selftest
 pf_model_selftest: $(wildcard dv/model/*.cpp dv/model/*.h)

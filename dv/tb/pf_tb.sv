@@ -148,6 +148,7 @@ module pf_tb;
   int gen_now[CONTEXTS];
   bit accepting[CONTEXTS];
   int epoch_delay[CONTEXTS][256];  // D from LIVE, -1 until read
+  int epoch_first[CONTEXTS][256];  // block index of the epoch's first beat, -1 until seen
   logic [31:0] live_last[CONTEXTS];
   bit soft_reset_seen[CONTEXTS];  // no beat yet since the last soft reset
 
@@ -160,6 +161,7 @@ module pf_tb;
       for (int i = 0; i < 4; i++) epoch_cfg[c][0][i] = cfg_word(active_cfg[c], i);
       epoch_gen[c][0] = 0;
       for (int e = 0; e < 256; e++) epoch_delay[c][e] = -1;
+      for (int e = 0; e < 256; e++) epoch_first[c][e] = -1;
       soft_reset_seen[c] = 1'b0;
     end
   endtask
@@ -197,6 +199,7 @@ module pf_tb;
   task automatic prepare_epoch(int ctx, cfg_t cfg, bit restarts);
     int next = (epoch_now[ctx] + 1) % 256;
     epoch_delay[ctx][next] = -1;
+    epoch_first[ctx][next] = -1;
     for (int i = 0; i < 4; i++) epoch_cfg[ctx][next][i] = cfg_word(cfg, i);
     epoch_gen[ctx][next] = gen_now[ctx] + int'(restarts);
   endtask
@@ -536,6 +539,9 @@ module pf_tb;
   int sb_checked = 0;
   int sb_per_ctx[CONTEXTS];
   bit masked_seen[CONTEXTS];  // a pilot-masked block came in this generation
+  int mode_block[CONTEXTS];  // last block index accounted for by cover_mode
+  int mode_epoch[CONTEXTS];
+  int idle_ends[CONTEXTS];  // period ends of the generation with adapt_en clear
 
   // Isolation runs record one pass and compare the next against it
   bit record_pass = 1'b0;
@@ -580,6 +586,9 @@ module pf_tb;
       sb_lock_lost[c] = 0;
       sb_per_ctx[c] = 0;
       masked_seen[c] = 1'b0;
+      mode_block[c] = -1;
+      mode_epoch[c] = 0;
+      idle_ends[c] = 0;
       held_seq[c] = -1;
       held_after_fall[c] = 0;
       held_again[c] = 0;
@@ -714,6 +723,7 @@ module pf_tb;
         u_cover.gap(block - last);
     end
     if (ch_source[ctx] == SOURCE_FULL_SCALE) u_cover.saturation(format);
+    cover_mode(ctx, seq, epoch, restart);
 
     // FIRST PILOT-MASKED BLOCK
     // The model has just run this beat's block, so its probe gives that block's mask.
@@ -730,6 +740,33 @@ module pf_tb;
       for (int wide = 0; wide < CONTEXTS; wide++)
         if (active_cfg[lone].groups == 1 && active_cfg[wide].groups == 7 && sink_mode[lone] == SINK_TOGGLE)
           u_cover.small_beside_large(sink_period[lone]);
+  endfunction
+
+  // ADAPTATION MODE
+  // Blocks skipped at egress count with the configuration of the beat that follows them, as the
+  // model runs them.
+  function automatic void cover_mode(int ctx, int seq, int epoch, bit restart);
+    logic [31:0] word1 = epoch_cfg[ctx][epoch][1];
+    logic [31:0] previous;
+    int period_blocks = 1 << word1[2:0];
+    int block = seq_ahead(sb_restart_seq[ctx], seq);
+    if (restart) begin
+      mode_block[ctx] = -1;
+      mode_epoch[ctx] = epoch;
+      idle_ends[ctx] = 0;
+    end
+    if (epoch_first[ctx][epoch] < 0) epoch_first[ctx][epoch] = block;
+    for (int b = mode_block[ctx] + 1; b <= block; b++)
+      if ((b + 1) % period_blocks == 0 && !word1[15]) idle_ends[ctx]++;
+    mode_block[ctx] = block;
+    if (epoch == mode_epoch[ctx]) return;
+
+    previous = epoch_cfg[ctx][mode_epoch[ctx]][1];
+    mode_epoch[ctx] = epoch;
+    if ((word1[28] != previous[28] || word1[27:16] != previous[27:16]) && block % period_blocks != 0)
+      u_cover.event_seen(u_cover.EV_MODE_COMMIT_MID_PERIOD);
+    if (word1[15] && !previous[15] && idle_ends[ctx] >= int'(word1[27:16]))
+      u_cover.event_seen(u_cover.EV_ADAPT_AFTER_IDLE_PERIODS);
   endfunction
 
   // EGRESS MONITOR

@@ -128,6 +128,8 @@ module pf_tb_cover #(
   localparam int EV_SOFT_RESET_PRESENTED = 4;
   localparam int EV_FIRST_BEAT_AFTER_SOFT_RESET = 5;
   localparam int EV_CMA_PERIODS_COMMIT = 6;
+  localparam int EV_MODE_COMMIT_MID_PERIOD = 7;
+  localparam int EV_ADAPT_AFTER_IDLE_PERIODS = 8;
 
   covergroup event_cg with function sample (int kind);
     kind_cp: coverpoint kind {
@@ -138,6 +140,8 @@ module pf_tb_cover #(
       bins soft_reset_presented = {EV_SOFT_RESET_PRESENTED};
       bins first_beat_after_soft_reset = {EV_FIRST_BEAT_AFTER_SOFT_RESET};
       bins cma_periods_mid_generation = {EV_CMA_PERIODS_COMMIT};
+      bins mode_commit_mid_period = {EV_MODE_COMMIT_MID_PERIOD};
+      bins adapt_en_after_idle_periods = {EV_ADAPT_AFTER_IDLE_PERIODS};
     }
   endgroup
 

@@ -192,3 +192,4 @@ end
 `include "pf_test_sym_level.svh"
 `include "pf_test_format_reconfig_28.svh"
 `include "pf_test_cma_hold.svh"
+`include "pf_test_adapt_mode.svh"

@@ -63,7 +63,7 @@ task automatic test_cma_hold();
   apb_read(ctx_addr(held, OFS_LIVE), live);
   if (live[3]) $fatal(1, "pf_tb: %s context %0d left CMA at the end", test_name, held);
   if (pf_model_probe(held, 5) != 0) $fatal(1, "pf_tb: %s the model has context %0d past CMA", test_name, held);
-  $display("pf_tb: %s context %0d in CMA after %0d periods, %0d beats, LIVE read %0d times", test_name,
+  $display("pf_tb: %s context %0d in CMA after %0d updates, %0d beats, LIVE read %0d times", test_name,
            held, pf_model_probe(held, 2), sb_per_ctx[held], polls + 1);
 
   // NEIGHBOURS

@@ -18,7 +18,7 @@ task automatic test_update_corner();
     if (!live[3]) $fatal(1, "pf_tb: %s %s rde %0d never left CMA", test_name, format_name(cfg.format), cfg.rde);
     if (sb_lock_symbols[0] < 0 || sb_lock_lost[0] != 0)
       $fatal(1, "pf_tb: %s %s rde %0d did not hold its lock", test_name, format_name(cfg.format), cfg.rde);
-    $display("pf_tb: %s %s rde %0d, %0d blocks at D = 96, periods ended %0d", test_name, format_name(cfg.format),
+    $display("pf_tb: %s %s rde %0d, %0d blocks at D = 96, updates formed %0d", test_name, format_name(cfg.format),
              cfg.rde, sb_per_ctx[0], pf_model_probe(0, 2));
   end
 endtask
