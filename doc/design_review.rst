@@ -16,7 +16,10 @@ cases T7 to T13. The half step and 16-bit CMA error of the adaptation,
 with an estimate held until acquisition, were read the same way (T14 to
 T20). The held estimate was dropped when the floating-point trace put the
 DP-16-QAM estimate's error in the pilot pairs, and the pilot-masked
-statistic that replaced it got a reading of its own (T21 to T26). Each finding below gives the
+statistic that replaced it got a reading of its own (T21 to T26). The mode
+decided once per update period, with a period count that runs only with
+``adapt_en`` set, was read before its RTL landed (T27 to T33, and the fixes
+of T17 and T18). Each finding below gives the
 failing case, its severity, what was changed, the test or run that now
 covers it and the state of that test or run in the last ``.ci/run`` or long
 run. "Not yet covered" means no test in ``make test`` exercises the case
@@ -372,24 +375,25 @@ yet, and the known-issues list in the README carries it.
        the block ending the period. With the 16-bit CMA error that one
        update can be up to 16 times larger than before.
      - medium
-     - Not changed. The step has followed the mode of the block ending the
-       period since the first plan, and both models and the RTL agree on
-       it. Software that changes ``rde`` or ``cma_periods`` of a running
-       context can take one mixed update. Listed in the README's known
-       issues.
-     - ``update_delay_corner``, ``settings_sweep`` (mode changes against
-       the model)
-     - listed
+     - Each update period has one mode, decided at its first block from
+       the count and that block's ``cma_periods`` and ``rde``, and every
+       block of the period takes it. A commit of either field applies from
+       the next period.
+     - ``mode_commit`` (both commits land mid-period), ``unit_adapt`` and
+       ``unit_adapt_min`` (commits of ``rde`` and ``cma_periods`` inside a
+       period), the ``OneModePerPeriod`` assertion
+     - passes
    * - T18
      - Setting ``adapt_en`` on a context whose CMA periods have all ended
        while it was clear starts in decision-directed mode from
        unadapted taps, because the CMA count runs whatever ``adapt_en``.
      - medium
-     - Not changed, for the same reason as T17. A context that resumes
-       adaptation acquires again by a soft reset. Listed in the README's
-       known issues.
-     - none
-     - listed
+     - The count advances only at a block that ends a period with
+       ``adapt_en`` set, so it counts updates formed.
+     - ``adapt_resume`` (12 periods without adaptation, then CMA first,
+       LIVE bit 3 read before and after), ``unit_adapt``, the
+       ``CountNeedsAdapt`` assertion
+     - passes
    * - T19
      - The hand-over to decision-directed mode counts updates formed, not
        applied, so with ``cma_periods`` at most ``ceil(D/U)`` no CMA update
@@ -461,3 +465,68 @@ yet, and the known-issues list in the README carries it.
        were run again before the RTL was checked against it.
      - ``make channel-ranges``
      - see the README
+   * - T27
+     - The first text said that a context whose adaptation was off starts
+       in CMA mode when ``adapt_en`` is set. That holds only if fewer than
+       ``cma_periods`` updates were formed before the pause: at ``U`` = 16
+       and ``cma_periods`` = 8, a context adapting to block 255 and paused
+       to block 10,240 resumes in decision-directed mode on old taps.
+     - medium
+     - The specification says the count holds while ``adapt_en`` is clear,
+       that such a context resumes in its own mode on the taps it has, and
+       that a soft reset acquires again.
+     - ``unit_adapt`` (``adapt_en`` cleared after updates were formed)
+     - passes
+   * - T28
+     - Without "whatever adapt_en", LIVE bit 3 with ``cma_periods`` = 0
+       and ``adapt_en`` clear could read either way.
+     - low
+     - A mode is decided for every period whatever ``adapt_en``, and the
+       LIVE row says so again.
+     - ``adapt_resume`` (bit 3 read while ``adapt_en`` is clear)
+     - passes
+   * - T29
+     - "Updates formed before that block" read in time would count an
+       update of a block still in the pipeline, and read by block index
+       would return to CMA after ``n`` wraps at 2^16.
+     - low
+     - The count is defined as a running count, in issue order, of the
+       generation's blocks that ended a period with ``adapt_en`` set,
+       cleared by the restart block.
+     - ``unit_adapt`` (back-to-back blocks of one context)
+     - passes; no test runs past 2^16 blocks (T21)
+   * - T30
+     - The text named the ``rde`` of the period's first block but not its
+       ``cma_periods``, left open a commit whose first block starts a
+       period, and did not say that a step field applies at once.
+     - low
+     - The specification names both fields of the first block, says a
+       commit applies from the first period starting at or after its first
+       block, and that a step field sets the step of the period it lands in.
+     - ``mode_commit``, ``settings_sweep``
+     - passes
+   * - T31
+     - Raising ``cma_periods`` above the count on a converged context
+       returns it to CMA mode, as before the change.
+     - low
+     - The specification says so.
+     - ``unit_adapt`` (``cma_periods`` raised in a decision-directed
+       period)
+     - passes
+   * - T32
+     - ``cma_hold`` must now commit at or before block 112 to read past CMA
+       before block 128, and the expected values of ``settings_sweep`` and
+       ``update_delay_corner`` follow the changed model.
+     - low
+     - ``cma_hold`` and ``update_delay_corner`` were changed with the
+       model, and every top-level test compares against the changed model.
+     - ``cma_hold``, ``settings_sweep``, ``update_delay_corner``
+     - passes
+   * - T33
+     - The architecture's paragraph kept a separate mode flag beside the
+       period's mode and did not say that the restart block clears the count.
+     - low
+     - The paragraph was rewritten. The RTL keeps one past-CMA flag per
+       context, which is both the period's mode and ``dd_mode_o``.
+     - ``unit_adapt``
+     - passes
