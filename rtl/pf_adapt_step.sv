@@ -38,9 +38,14 @@ module pf_adapt_step
 
   // STEP FACTOR
   // The factor has a stage of its own, because its adder and the shift
-  // behind it missed the clock in one.
-  scaled_part_t scaled_re_q;
-  scaled_part_t scaled_im_q;
+  // behind it missed the clock in one. Both 2*G and 3*G are registered and
+  // the half step picks between them in the next stage. Picking ahead of
+  // the register let synthesis move the choice in front of the carry chain,
+  // behind the buffer tree of its 6,000 loads.
+  grad_part_t single_re_q;
+  grad_part_t single_im_q;
+  scaled_part_t thrice_re_q;
+  scaled_part_t thrice_im_q;
   logic [MU_W-1:0] mu_q;
 
   always_ff @(posedge clk_i) begin
@@ -48,20 +53,41 @@ module pf_adapt_step
     for (int o = 0; o < POLS; o++) begin
       for (int i = 0; i < POLS; i++) begin
         for (int t = 0; t < TAPS; t++) begin
-          scaled_re_q[o][i][t] <= scale(sum_re[o][i][t], mu_half_i);
-          scaled_im_q[o][i][t] <= scale(sum_im[o][i][t], mu_half_i);
+          single_re_q[o][i][t] <= sum_re[o][i][t];
+          single_im_q[o][i][t] <= sum_im[o][i][t];
+          thrice_re_q[o][i][t] <= thrice(sum_re[o][i][t]);
+          thrice_im_q[o][i][t] <= thrice(sum_im[o][i][t]);
         end
       end
     end
   end
 
-  // The half step picks the sum after the adder, so the fanout of mu_half_i
-  // runs beside the carry chain instead of ahead of it.
-  function automatic scaled_t scale(input grad_t value, input logic mu_half);
-    scaled_t twice;
-    twice = SCALED_W'(value) <<< 1;
-    return mu_half ? twice + SCALED_W'(value) : twice;
+  function automatic scaled_t thrice(input grad_t value);
+    return (SCALED_W'(value) <<< 1) + SCALED_W'(value);
   endfunction
+
+  // Half step select
+  // One kept copy of the flag per tap, so that no buffer tree sits ahead
+  // of the shift.
+  scaled_part_t scaled_re;
+  scaled_part_t scaled_im;
+
+  for (genvar o = 0; o < POLS; o++) begin : g_half_out
+    for (genvar i = 0; i < POLS; i++) begin : g_half_in
+      for (genvar t = 0; t < TAPS; t++) begin : g_half_tap
+        (* keep *) logic half_step_q;
+
+        always_ff @(posedge clk_i) begin
+          half_step_q <= mu_half_i;
+        end
+
+        assign scaled_re[o][i][t] = half_step_q ? thrice_re_q[o][i][t] :
+            SCALED_W'(single_re_q[o][i][t]) <<< 1;
+        assign scaled_im[o][i][t] = half_step_q ? thrice_im_q[o][i][t] :
+            SCALED_W'(single_im_q[o][i][t]) <<< 1;
+      end
+    end
+  end
 
   // STEP SIZE SHIFT
   // Rounding at mu + 1 adds the bit at mu, the last one shifted out.
@@ -74,10 +100,10 @@ module pf_adapt_step
     for (int o = 0; o < POLS; o++) begin
       for (int i = 0; i < POLS; i++) begin
         for (int t = 0; t < TAPS; t++) begin
-          shift_re_q[o][i][t] <= shift_down(scaled_re_q[o][i][t], mu_q);
-          shift_im_q[o][i][t] <= shift_down(scaled_im_q[o][i][t], mu_q);
-          half_re_q[o][i][t]  <= half_bit(scaled_re_q[o][i][t], mu_q);
-          half_im_q[o][i][t]  <= half_bit(scaled_im_q[o][i][t], mu_q);
+          shift_re_q[o][i][t] <= shift_down(scaled_re[o][i][t], mu_q);
+          shift_im_q[o][i][t] <= shift_down(scaled_im[o][i][t], mu_q);
+          half_re_q[o][i][t]  <= half_bit(scaled_re[o][i][t], mu_q);
+          half_im_q[o][i][t]  <= half_bit(scaled_im[o][i][t], mu_q);
         end
       end
     end
