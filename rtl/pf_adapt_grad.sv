@@ -47,12 +47,9 @@ module pf_adapt_grad
 
   // OPERANDS
   // Each filter keeps its own copy of its error and window registers, so
-  // that the products start at a register inside the module. The copies of
-  // filters that share an error or a window are equal registers, which
-  // synthesis would join into one with twice the loads without the keep
-  // attribute.
-  (* keep *) cerr_t [ADAPT_SYMS-1:0] err_q;
-  (* keep *) csample_t [ADAPT_SYMS-1:0][TAPS-1:0] window_q;
+  // that the products start at a register inside the module.
+  cerr_t [ADAPT_SYMS-1:0] err_q;
+  csample_t [ADAPT_SYMS-1:0][TAPS-1:0] window_q;
 
   always_ff @(posedge clk_i) begin
     err_q    <= err;
