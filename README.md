@@ -29,6 +29,8 @@ configuration.
   every mode. An update formed from block `n` applies exactly at block
   `n + D`, with `D` following the context's share. Each step is `2^-mu` or
   `1.5 * 2^-mu`, and the CMA and radius-directed error is 16 bits wide.
+  The mode is decided once per update period, and the CMA time counts only
+  the updates formed while adaptation is on.
 - Feed-forward frequency estimate with an average that keeps its fraction
   bits and rounds its shift. DP-BPSK squares the sum of both outputs'
   differential products, so it separates on an elliptical polarization
@@ -121,8 +123,9 @@ Each figure names the target that measured it. Nothing else is claimed.
 | accuracy reference point: DP-16-QAM, 6.8 GBd (16 slots), 500 kHz linewidth, 50 ps DGD | Es/N0 14.2 dB, where the floating-point model gives BER 1.84e-2 | `make accuracy-model` |
 | BER over 1,110,048 bits after acquisition, floating-point / bit-exact model | 1.841e-2 / 2.018e-2 (+9.6%, bound 10%) | `make accuracy-model` |
 | output SNR, floating-point / bit-exact model | 13.31 dB / 13.20 dB (-0.11 dB, bound 0.2 dB) | `make accuracy-model` |
-| the engine on the same vectors, and the same point with the frequency estimate off | not run on this version | `make accuracy`, `make accuracy-model-nofoe` |
-| channel ranges: DP-QPSK and DP-16-QAM, 10 and 50 ps DGD, 10 and 100 kHz SOP, 4 and 32 slots, frequency estimate on | 13 of 16 channels lock within 65,536 symbols and pass in both models; DP-16-QAM on 4 slots at 100 kHz (10 and 50 ps) and on 32 slots at 50 ps and 10 kHz fail (known issues); the engine runs of the same channels were not run on this version | `make channel-ranges`; `make channel-ranges-engine` not run |
+| the engine on the same vectors | every one of 5,500 beats bit-exact against the model, lock at symbol 8,352 as in both models | `make accuracy` |
+| the same point with the frequency estimate off | not run on this version | `make accuracy-model-nofoe` |
+| channel ranges: DP-QPSK and DP-16-QAM, 10 and 50 ps DGD, 10 and 100 kHz SOP, 4 and 32 slots, frequency estimate on | 13 of 16 channels lock within 65,536 symbols and pass in both models; DP-16-QAM on 4 slots at 100 kHz (10 and 50 ps) and on 32 slots at 50 ps and 10 kHz fail (known issues). Through the engine, the higher-SNR run of each of the 16 channels locks within 65,536 symbols (608 to 33,312) and is bit-exact against the model on every beat | `make channel-ranges`, `make channel-ranges-engine` |
 | frame lock, DP-QPSK, pilot period 40 / 256 | 384 / 2,336 symbols | `make pilot_40 pilot_256` |
 | frame lock with the pilot pair at positions N-1 and 0 after a restart | 368 symbols at period 40, 424 at period 47 | `make pilot_pair_wrap` |
 | slip correction, 90-degree steps, one on a pilot | every step in all four formats corrected within two pilot periods; no bit error between lock and the first step in any format | `make slips_formats` |
@@ -131,41 +134,39 @@ Each figure names the target that measured it. Nothing else is claimed.
 | reacquisition after format commits mid pilot frame, 4-slot context beside seven others | 2,464 (DP-QPSK to DP-16-QAM), 2,496 (to DP-BPSK) and 2,496 (to DP-8-QAM) symbols, no bit error after relock, the other seven bit-identical to a recorded pass | `make format_reconfig` |
 | commit lowering `foe_alpha` from 9 to 1 | relock after 384 symbols | `make foe_alpha_commit` |
 | isolation, 8 contexts at 4 slots, one sink stalled 20,000 cycles | the other seven bit-identical to the model, DP-QPSK and mixed formats | `make multi_context_isolation multi_context_isolation_formats` |
+| adaptation set on a context after 12 update periods without it, and commits of `cma_periods` and `rde` ten blocks into a period, 8 contexts | CMA first (LIVE bit 3 clear until 8 updates are formed), each commit taking effect at the next period, no relock and no bit error after lock; every beat bit-exact | `make adapt_resume mode_commit` |
 | one DP-16-QAM context held in CMA 6 dB low beside seven others, half steps on three | the held context never leaves CMA; the seven lock after 384 to 1,888 symbols with no bit error after lock; every beat bit-exact | `make cma_hold` |
-| CI on this 8-core machine with a cold compiler cache, with unit syntheses and model runs beside it | lint, test and elab 677 s, coverage report 1 s, mutants and formal 555 s: 1,233 s for the six targets, against an aim of half an hour | `.ci/run` |
-| synthesis of the whole engine, default build, ASAP7 slow corner | 3,517,334 cells, 534,957 um2, worst setup slack +44 ps (met), in the adaptation's gradient bank; the 20 worst paths (+44 to +60 ps) all start and end inside that bank, none between units | `make synth` |
+| CI on this 8-core machine with a cold compiler cache, with the min build's synthesis and gate-level runs, layouts, unit syntheses and the engine's channel-range runs beside it | lint, test and elab 1,331 s, coverage report 1 s, mutants and formal 801 s: 2,133 s for the six targets, against an aim of half an hour (missed under that load, known issues) | `.ci/run` |
+| synthesis of the whole engine, default build, ASAP7 slow corner | 3,515,423 cells, 535,911 um2, worst setup slack -98 ps (missed, total -7,285 ps); the worst path joins two adaptation filters' window registers, and 19 of the 20 worst start at the pilot unit's forward flag; best figure on this version -14 ps (known issues) | `make synth` |
 | worst setup slack of each unit alone | table below | `make synth-unit UNIT=...` |
 
 Synthesis of each unit alone, default build, ASAP7 slow corner, with buffer
 trees on nets of four or more register pins. The constraints put 40% of the
 period on every port of the unit, so a path from a unit input is later than
-inside the engine. The slack is the timing report's. `pf_bps` was
-synthesized again after its split into modules and gave the same figures,
-`pf_sched` after its commit legality moved into the step, and `pf_regs`
-after its counters came to take the clear after the adder. `pf_foe` and
-`pf_adapt` were synthesized again on this version. `pf_ctx_store`,
-`pf_pilot`, `pf_regs`, `pf_sched` and `pf_egress` have changed since their
-rows were measured (the frame state, the half-step fields and the wider
-descriptor) and were not synthesized alone again.
+inside the engine. The slack is the timing report's. Every row is of this
+version. `pf_pilot` and `pf_demap` were run on their final RTL, after
+their lane positions and slot select were registered a stage earlier, and
+`pf_adapt` after the step factor's registers.
+The other units' RTL did not change after their run.
 
 | unit | worst setup slack | kind of worst path | cells | area (um2) |
 |---|---|---|---|---|
-| `pf_sched` | +149 ps | `slot_q` to `issue_o`, to the port | 7,932 | 1,214 |
-| `pf_regs` | +141 ps | `pwrite_i` to `req_o`, port to port | 9,116 | 1,472 |
+| `pf_sched` | +151 ps | `level_i` to `underrun_o`, port to port | 8,014 | 1,227 |
+| `pf_regs` | +122 ps | `pwrite_i` to `req_o`, port to port | 9,275 | 1,485 |
 | `pf_ingress` | +78 ps | `s_axis_tvalid_i` to `drop_count_o`, port to port | 7,560 | 4,839 |
-| `pf_ctx_store` | +51 ps | merge of the update into the stored taps | 91,085 | 21,948 |
-| `pf_ffe` | +672 ps | final add of the accumulator (stage 4) | 1,319,161 | 196,407 |
+| `pf_ctx_store` | +32 ps | merge of the update into the stored taps | 94,198 | 22,492 |
+| `pf_ffe` | +672 ps | final add of the accumulator (stage 4) | 1,319,657 | 196,678 |
 | `pf_foe` | +135 ps | alpha shift select to the average's read register | 427,391 | 63,103 |
-| `pf_bps` | +67 ps | rotator phasor register to its product | 989,072 | 135,554 |
-| `pf_pilot` | +191 ps | hunt table write in stage 1 | 92,742 | 14,928 |
-| `pf_demap` | +65 ps | pilot mask to the LLR register | 85,275 | 12,217 |
-| `pf_adapt` | +114 ps | gradient half product to the lane sum's contribution register | 421,984 | 70,423 |
-| `pf_egress` | +273 ps | read pointer to `m_axis_tuser_o` | 44,143 | 9,135 |
+| `pf_bps` | +64 ps | rotator phasor register to its product | 988,942 | 135,670 |
+| `pf_pilot` | +151 ps | forwarded lock state to the stored state | 94,712 | 15,278 |
+| `pf_demap` | +280 ps | LLR scale to the scaled metric register | 85,666 | 12,285 |
+| `pf_adapt` | +92 ps | gradient sum to the step factor's `3G` register | 421,364 | 70,966 |
+| `pf_egress` | +224 ps | read pointer to `m_axis_tuser_o` | 44,106 | 9,125 |
 
 ### Layout
 
-The min build synthesizes to about 760,000 cells (`make gate-synth`), and
-the default build to 3,363,768 (`make synth`). The flow's run time and memory
+The min build synthesizes to about 830,000 cells (`make gate-synth`), and
+the default build to about 3,515,000 (`make synth`). The flow's run time and memory
 grow quickly with size and the machines are shared, so we lay out the min
 build in pieces of at most about 40,000 synthesized cells. The seven units
 below that size are laid out whole. The FFE, phase search, frequency
@@ -192,7 +193,8 @@ min build:
 - `pf_cordic`, the frequency estimator's angle.
 - The frequency estimator's other modules: `pf_foe_input` (input registers
   and last symbols), `pf_foe_rings` (the DP-16-QAM ring flags of a block),
-  `pf_foe_lane` (the statistic terms of one symbol, eight in the estimator),
+  `pf_foe_mask` (the lanes left out of the statistic once the frame is
+  locked), `pf_foe_lane` (the statistic terms of one symbol, eight in the estimator),
   `pf_foe_average` (block statistic, average and mean) and `pf_foe_ramp`
   (frequency, phase ramp and accumulator), and `pf_foe_desc_line`, its
   descriptor line (`pf_desc_line` with `DEPTH=31`, `LAT_FOE`). `pf_foe`
@@ -234,145 +236,161 @@ proved equal to its RTL by `make equiv-PIECE`.
 
 | piece | cells | area (um2) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | DRC | unrouted |
 |---|---|---|---|---|---|---|---|
-| `pf_sched` | 3,211 | 428 | 54% | 298 / 390 | 52 / 38 | 0 | 0 |
-| `pf_regs` | 3,233 | 457 | 53% | 144 / 312 | 48 / 39 | 0 | 0 |
-| `pf_ingress` | 20,407 | 2,891 | 50% | 131 / 308 | 31 / 35 | 0 | 0 |
-| `pf_ctx_store` | 41,347 | 8,280 | 55% | 628 / 1,205 | 51 / 4 | 0 | 0 |
-| `pf_demap` | 25,165 | 3,483 | 50% | 809 / 1,249 | 30 / 21 | 0 | 0 |
-| `pf_egress` | 15,021 | 2,219 | 49% | 382 / 891 | 15 / 23 | 0 | 0 |
-| `pf_pilot` | 30,275 | 4,538 | 51% | 978 / 1,222 | 38 / 16 | 0 | 0 |
-| `pf_ffe_input` | 11,628 | 1,387 | 43% | 1,157 / 1,272 | 21 / 48 | 0 | 0 |
-| `pf_ffe_lane` | 27,457 | 3,963 | 47% | 603 / 1,031 | 55 / 23 | 0 | 0 |
-| `pf_ffe_desc_line` | 2,458 | 327 | 59% | 418 / 446 | 20 / 24 | 0 | 0 |
-| `pf_bps_dist` | 45,133 | 6,197 | 48% | 606 / 1,043 | 55 / 22 | 0 | 0 |
+| `pf_sched` | 3,264 | 434 | 54% | 298 / 390 | 52 / 38 | 0 | 0 |
+| `pf_regs` | 3,270 | 461 | 53% | 170 / 324 | 48 / 38 | 0 | 0 |
+| `pf_ingress` | 20,407 | 2,891 | 50% | 131 / 307 | 30 / 34 | 0 | 0 |
+| `pf_ctx_store` | 44,917 | 8,572 | 56% | 563 / 1,192 | 41 / 12 | 0 | 0 |
+| `pf_demap` | 25,744 | 3,555 | 50% | 727 / 1,243 | 35 / 18 | 0 | 0 |
+| `pf_egress` | 15,027 | 2,218 | 49% | 508 / 952 | 12 / 21 | 0 | 0 |
+| `pf_pilot` | 31,205 | 4,639 | 50% | 868 / 1,159 | 44 / 17 | 0 | 0 |
+| `pf_ffe_input` | 11,628 | 1,387 | 43% | 1,157 / 1,271 | 20 / 47 | 0 | 0 |
+| `pf_ffe_lane` | 27,457 | 3,963 | 47% | 603 / 1,030 | 54 / 22 | 0 | 0 |
+| `pf_ffe_desc_line` | 2,901 | 385 | 59% | 416 / 445 | 15 / 19 | 0 | 0 |
+| `pf_bps_dist` | 45,133 | 6,197 | 48% | 605 / 1,042 | 54 / 21 | 0 | 0 |
 | `pf_bps_argmin` | 520 | 58 | 59% | 240 / 850 | 62 / 28 | 0 | 0 |
-| `pf_rotate` | 2,714 | 350 | 49% | 558 / 1,003 | 31 / 30 | 0 | 0 |
-| `pf_cordic` | 3,194 | 513 | 48% | 874 / 1,259 | 53 / 22 | 0 | 0 |
-| `pf_adapt_cma` | 2,339 | 340 | 49% | 421 / 935 | 32 / 26 | 0 | 0 |
+| `pf_rotate` | 2,714 | 350 | 49% | 557 / 1,002 | 31 / 29 | 0 | 0 |
+| `pf_cordic` | 3,194 | 513 | 48% | 874 / 1,258 | 53 / 22 | 0 | 0 |
+| `pf_adapt_cma` | 2,376 | 344 | 49% | 416 / 939 | 53 / 25 | 0 | 0 |
 | `pf_rotate_forward` | 3,057 | 400 | 48% | 515 / 987 | 39 / 30 | 0 | 0 |
-| `pf_foe_delay` | 1,711 | 1,049 | 51% | 1,019 / 1,098 | 8 / 36 | 0 | 0 |
-| `pf_bps_delay` | 26,117 | 3,794 | 50% | 1,103 / 1,248 | 48 / 35 | 0 | 0 |
-| `pf_bps_desc_line` | 6,174 | 838 | 58% | 417 / 446 | 16 / 20 | 0 | 0 |
-| `pf_bps_window` | 3,206 | 469 | 52% | 586 / 1,004 | 49 / 43 | 0 | 0 |
-| `pf_bps_unwrap` | 150 | 25 | 53% | 973 / 1,204 | 77 / 38 | 0 | 0 |
-| `pf_bps_theta` | 2,622 | 427 | 49% | 941 / 1,188 | 26 / 21 | 0 | 0 |
-| `pf_bps_feed` | 3,900 | 474 | 60% | 757 / 1,096 | 31 / 65 | 0 | 0 |
-| `pf_bps_rotate_1` | 2,906 | 374 | 49% | 526 / 984 | 48 / 30 | 0 | 0 |
-| `pf_bps_rotate_2` | 2,886 | 374 | 49% | 512 / 980 | 31 / 30 | 0 | 0 |
-| `pf_bps_rotate_3` | 2,926 | 381 | 49% | 530 / 990 | 56 / 30 | 0 | 0 |
-| `pf_bps_rotate_4` | 2,872 | 373 | 49% | 502 / 977 | 56 / 32 | 0 | 0 |
-| `pf_bps_rotate_5` | 2,910 | 380 | 49% | 530 / 990 | 41 / 31 | 0 | 0 |
-| `pf_bps_rotate_6` | 2,898 | 379 | 48% | 486 / 965 | 38 / 30 | 0 | 0 |
-| `pf_bps_rotate_7` | 2,918 | 378 | 48% | 534 / 988 | 54 / 32 | 0 | 0 |
+| `pf_foe_delay` | 1,711 | 1,049 | 51% | 1,019 / 1,098 | 7 / 35 | 0 | 0 |
+| `pf_bps_delay` | 26,117 | 3,794 | 50% | 1,102 / 1,247 | 48 / 34 | 0 | 0 |
+| `pf_bps_desc_line` | 7,407 | 994 | 59% | 415 / 445 | 32 / 18 | 0 | 0 |
+| `pf_bps_window` | 3,206 | 469 | 52% | 586 / 1,003 | 48 / 43 | 0 | 0 |
+| `pf_bps_unwrap` | 150 | 25 | 53% | 972 / 1,204 | 77 / 37 | 0 | 0 |
+| `pf_bps_theta` | 2,622 | 427 | 49% | 941 / 1,188 | 26 / 20 | 0 | 0 |
+| `pf_bps_feed` | 3,900 | 474 | 60% | 756 / 1,096 | 31 / 64 | 0 | 0 |
+| `pf_bps_rotate_1` | 2,906 | 374 | 49% | 526 / 984 | 47 / 30 | 0 | 0 |
+| `pf_bps_rotate_2` | 2,886 | 374 | 49% | 512 / 980 | 31 / 29 | 0 | 0 |
+| `pf_bps_rotate_3` | 2,926 | 381 | 49% | 529 / 990 | 56 / 29 | 0 | 0 |
+| `pf_bps_rotate_4` | 2,872 | 373 | 49% | 501 / 977 | 55 / 31 | 0 | 0 |
+| `pf_bps_rotate_5` | 2,910 | 380 | 49% | 529 / 989 | 41 / 30 | 0 | 0 |
+| `pf_bps_rotate_6` | 2,898 | 379 | 48% | 485 / 965 | 38 / 29 | 0 | 0 |
+| `pf_bps_rotate_7` | 2,918 | 378 | 48% | 533 / 987 | 54 / 31 | 0 | 0 |
 | `pf_adapt_delay` | 6,246 | 4,772 | 50% | 973 / 1,071 | 34 / 40 | 0 | 0 |
-| `pf_adapt_dd` | 25,277 | 3,345 | 48% | 585 / 1,071 | 47 / 21 | 0 | 0 |
-| `pf_adapt_grad` | 30,198 | 4,099 | 50% | 98 / 763 | 34 / 55 | 0 | 0 |
-| `pf_adapt_bank` | 31,694 | 4,546 | 54% | 337 / 1,166 | 47 / 28 | 0 | 0 |
-| `pf_adapt_step` | 26,166 | 3,339 | 51% | 952 / 1,189 | 51 / 22 | 0 | 0 |
-| `pf_adapt_radii` | 826 | 125 | 50% | 1,171 / 1,313 | 46 / 26 | 0 | 0 |
-| `pf_adapt_ctrl` | 1,886 | 300 | 51% | 969 / 1,200 | 35 / 22 | 0 | 0 |
-| `pf_foe_input` | 4,780 | 634 | 56% | 738 / 1,090 | 20 / 29 | 0 | 0 |
-| `pf_foe_rings` | 9,286 | 1,294 | 48% | 324 / 892 | 47 / 19 | 0 | 0 |
-| `pf_foe_lane` | 7,953 | 1,064 | 47% | 420 / 937 | 62 / 34 | 0 | 0 |
-| `pf_foe_average` | 3,308 | 470 | 51% | 257 / 859 | 59 / 27 | 0 | 0 |
-| `pf_foe_ramp` | 1,922 | 293 | 51% | 431 / 938 | 55 / 23 | 0 | 0 |
-| `pf_foe_desc_line` | 8,224 | 1,352 | 49% | 1,138 / 1,273 | 43 / 18 | 0 | 0 |
-| `pf_reset_sync` | 10 | 3 | 5% | 1,266 / 1,345 | 68 / 31 | 0 | 0 |
+| `pf_adapt_dd` | 25,277 | 3,345 | 48% | 584 / 1,070 | 47 / 20 | 0 | 0 |
+| `pf_adapt_grad` | 43,638 | 5,968 | 50% | 100 / 762 | 38 / 53 | 0 | 0 |
+| `pf_adapt_bank` | 39,652 | 5,436 | 56% | 270 / 1,112 | 43 / 29 | 0 | 0 |
+| `pf_adapt_step` | 59,135 | 7,089 | 59% | 60 / 768 | 51 / 28 | 0 | 0 |
+| `pf_adapt_radii` | 826 | 125 | 50% | 1,171 / 1,313 | 46 / 25 | 0 | 0 |
+| `pf_adapt_ctrl` | 2,232 | 359 | 51% | 942 / 1,188 | 30 / 21 | 0 | 0 |
+| `pf_foe_input` | 4,780 | 634 | 56% | 738 / 1,089 | 20 / 29 | 0 | 0 |
+| `pf_foe_rings` | 9,286 | 1,294 | 48% | 323 / 891 | 47 / 19 | 0 | 0 |
+| `pf_foe_mask` | 199 | 28 | 56% | 760 / 1,101 | 94 / 50 | 0 | 0 |
+| `pf_foe_lane` | 7,918 | 1,063 | 47% | 405 / 930 | 60 / 33 | 0 | 0 |
+| `pf_foe_average` | 3,308 | 470 | 51% | 256 / 859 | 59 / 26 | 0 | 0 |
+| `pf_foe_ramp` | 1,922 | 293 | 51% | 431 / 937 | 54 / 23 | 0 | 0 |
+| `pf_foe_desc_line` | 9,659 | 1,585 | 49% | 1,143 / 1,270 | 41 / 15 | 0 | 0 |
+| `pf_reset_sync` | 10 | 3 | 5% | 1,265 / 1,344 | 67 / 31 | 0 | 0 |
 
-Every row is from `make pnr-PIECE` (run by `make pnr`), read by
-`make pnr-report`. `pf_pilot`, `pf_adapt_cma` and `pf_egress` were laid
-out again after the latest changes to their RTL. `pf_adapt_delay` and
-`pf_adapt_grad` were laid out again, and `pf_adapt_radii` and
-`pf_adapt_ctrl` for the first time, after the ring radii moved ahead of the
-adaptation and the rest of `pf_adapt`'s logic into modules. `pf_ffe_lane`
-was laid out again after the FFE's products were rebuilt in carry-save form,
-when `pf_ffe_input` and `pf_ffe_desc_line` were added. `pf_ffe_input` has
-about 4,000 ports on 1,000 um2 of cells, so it is floorplanned at 30%
-utilization with a pin on every track (`syn/config.mk`). The thirteen phase
-search pieces from `pf_bps_delay` to `pf_bps_rotate_7` were laid out after
-the phase search was split into its modules, and the five frequency
-estimator pieces from `pf_foe_input` to `pf_foe_ramp` after `pf_foe` was
-split into them.
-
-In the latest round, `pf_foe_desc_line` was laid out for the first time.
-Alone, the bare 31-stage line has every stage as a port, and its 3,995
-pins did not fit the floorplan. `pf_foe` now holds the line inside
-`pf_foe_desc_line`, whose ports are only the fields of the stages that the
-estimator reads and the last stage, 281 pins in all, so the piece takes the
-default floorplan. `pf_reset_sync` was also laid out for the first time,
-on a fixed die of 12 by 12 um because its two flops are far smaller than
-the pitch of the power grid. `pf_sched` was laid out again after a change of
-`sym_level` came to restart the context and its commit legality moved into
-the step, `pf_regs` after its counters came to take the clear after the
-adder, `pf_foe_average` after its zero test came to read the shifted mean
-and the rounding bit, and `pf_egress` after a change of a comment alone, which gave the
-same figures as before. The RTL of every other piece is unchanged
-since its row was written.
+Every row is from `make pnr-PIECE` and `make equiv-PIECE`, run for all 45
+pieces on this version and read by `make pnr-report`. `pf_adapt_step` was
+laid out again after its step factor's registers were added, and
+`pf_adapt_grad` after a keep attribute was added to its operand registers
+and dropped again. `pf_ffe_input` has about
+4,000 ports on 1,000 um2 of cells, so it is floorplanned at 30% utilization
+with a pin on every track (`syn/config.mk`). `pf_foe_desc_line` holds the
+estimator's 31-stage descriptor line, and its ports are only the fields of
+the stages that the estimator reads and the last stage (281 pins).
+`pf_reset_sync` takes a fixed die of 12 by 12 um, because its two flops are
+far smaller than the pitch of the power grid. `pf_foe_mask`, laid out for
+the first time, fits the default floorplan.
 
 The cells are those of the routed design without fill and tap cells, so
 they include the buffers of the clock tree and of timing repair.
 `pf_ctx_store` also holds 27 register file macros and `pf_foe_delay` nine.
-On this version only `pf_foe_lane` was laid out again, after its `v`, `w`
-and `q` stages moved to carry-save form, and met. The pieces that changed
-with the half step, the 16-bit CMA error and the frame state
-(`pf_adapt_cma`, `pf_adapt_grad`, `pf_adapt_bank`, `pf_adapt_step`,
-`pf_adapt_ctrl`, `pf_ctx_store`, `pf_pilot`, `pf_regs`, `pf_foe_average`,
-`pf_foe_desc_line`), the pieces that carry the wider descriptor
-(`pf_sched`, `pf_egress`, `pf_demap`, the descriptor lines of the FFE and
-the phase search) and the new `pf_foe_mask` were not laid out again, so
-their rows are those of the previous version. In the rows below, the min-build synthesis, the
-gate-level test and the reset check are of this version, and the
-equivalence row is of the previous one.
 
-`make pnr` also prints each piece's synthesized size. The largest are 41,196 (`pf_bps_dist`), 25,714 (`pf_ffe_lane`) and
-25,413 (`pf_pilot`). The flow's steps took at most 64 s per piece, in
-under 1 GB, and 16 pieces took about 17 minutes, one at a time, on a
-loaded 8-core machine.
+`make pnr` also prints each piece's synthesized size. The largest are
+41,196 (`pf_bps_dist`), 39,062 (`pf_adapt_step`) and 37,275
+(`pf_adapt_grad`). No step of the flow took more than 54 s or 0.9 GB. With
+synthesis and the equivalence proof, a piece took 1 to 8 minutes, and the
+last runs of the 45 pieces took about 71 minutes together, mostly one at a
+time, on an 8-core machine that was running simulations and syntheses
+beside them.
 
 | result | value | measured by |
 |---|---|---|
-| synthesis of the min build, ASAP7 slow corner, this version | 831,453 cells, 130,486 um2, worst setup slack +40 ps (met), the adaptation's gradient bank | `make gate-synth` |
-| `share_4` on the synthesized min build, against the model, this version | pass, 600 beats checked | `make gate-test` |
-| control outputs from an unknown start, synthesized min build, this version | known in all 65 checks, in reset and over 64 cycles after it | `make reset-check` |
-| routed netlists proved equal to the RTL | 44 of 44 pieces | `make equiv` (within `make pnr`), and `make equiv-PIECE` for each piece laid out again |
+| synthesis of the min build, ASAP7 slow corner | 832,000 cells, 131,269 um2, worst setup slack +12 ps (met), the adaptation's gradient bank | `make gate-synth` |
+| `share_4` on the synthesized min build, against the model | pass, 600 beats checked | `make gate-test` |
+| control outputs from an unknown start, synthesized min build | known in all 65 checks, in reset and over 64 cycles after it | `make reset-check` |
+| routed netlists proved equal to the RTL | 45 of 45 pieces | `make equiv-PIECE` after each `make pnr-PIECE` |
 
 ## Release status
 
 We do not call this block released. The checks below were run on the
 version in this repository unless the row says otherwise, and the known
-issues that follow keep it from release: three
-DP-16-QAM channels of the channel ranges miss their target, DP-16-QAM does
-not relock after a format commit at 28 slots (`format_reconfig_28`), and
-the pieces changed by this version are not laid out again.
+issues that follow keep it from release: the whole engine misses 425 MHz in
+synthesis of the default build, three DP-16-QAM channels of the channel
+ranges miss their target, and DP-16-QAM does not relock after a format
+commit at 28 slots (`format_reconfig_28`).
 
 | check | state | target |
 |---|---|---|
 | lint, Verilator `-Wall` and slang, three builds and the macro build | passes | `make lint` |
-| unit and top-level tests | 86 passed, 0 failed; `format_reconfig_28` runs as a known failure | `make test` |
+| unit and top-level tests | 88 passed, 0 failed; `format_reconfig_28` runs as a known failure | `make test` |
 | synthesis lint (latches, loops, undriven and multiply driven nets) | passes | `make elab` |
-| line, branch and cover-point coverage, 77 of 78 tests (without `format_reconfig_28`) | 96.4% / 94.2% / 98.8% (253 of 256 bins), target 90% met | `make coverage` |
-| formal proofs, min build | 4 of 4 properties proved (three by k-induction, one by PDR), the store's now with the frame state | `make formal` |
-| planted faults, 31 rows | 30 killed, 1 waived as equivalent (m40, proved by `make mutant-proof-m40`), none survived | `make mutants` |
-| whole-engine synthesis at 425 MHz, default build | met: +44 ps, 3,517,334 cells, 534,957 um2 | `make synth` |
-| each unit alone at 425 MHz, default build | 11 of 11 met when last run; `pf_foe` and `pf_adapt` run again on this version and meet, five changed units not run again | `make synth-unit UNIT=...` |
-| whole-engine synthesis at 425 MHz, min build | met: +40 ps, 831,453 cells, 130,486 um2 | `make gate-synth` |
-| layout of the min build's pieces, WC and BC | 44 of 44 met on the previous version; on this one `pf_foe_lane` laid out again and met, the other changed pieces and the new `pf_foe_mask` not laid out | `make pnr` |
-| routed netlists equal to their RTL | proved for each piece laid out, `pf_foe_lane` on this version | `make equiv` (within `make pnr`) |
+| line, branch and cover-point coverage, 79 of 80 tests (without `format_reconfig_28`) | 96.5% / 94.3% / 98.8% (255 of 258 bins), target 90% met | `make coverage` |
+| formal proofs, min build | 4 of 4 properties proved (three by k-induction, one by PDR) | `make formal` |
+| planted faults, 31 rows | 30 killed, 1 waived as equivalent (m40, proved again on this version's demapper by `make mutant-proof-m40`, 412 partitions), none survived | `make mutants` |
+| whole-engine synthesis at 425 MHz, default build | missed: -98 ps, 3,515,423 cells, 535,911 um2 (best on this version -14 ps) | `make synth` |
+| each unit alone at 425 MHz, default build | 11 of 11 met | `make synth-unit UNIT=...` |
+| whole-engine synthesis at 425 MHz, min build | met: +12 ps, 832,000 cells, 131,269 um2 | `make gate-synth` |
+| layout of the min build's pieces, WC and BC | 45 of 45 met, no DRC, nothing unrouted | `make pnr` (each piece by `make pnr-PIECE`) |
+| routed netlists equal to their RTL | 45 of 45 proved | `make equiv-PIECE` for each piece |
 | gate-level top-level test, synthesized min build | `share_4` passes, 600 beats against the model | `make gate-test` |
 | control outputs from an unknown start, synthesized min build | all known, 65 checks | `make reset-check` |
+| accuracy against the floating-point model, and the engine on the same vectors | within both bounds; the engine bit-exact on all 5,500 beats | `make accuracy` |
+| channel ranges | 13 of 16 in both models; 16 of 16 lock and are bit-exact through the engine | `make channel-ranges`, `make channel-ranges-engine` |
 | review findings | every row names its test or run and its state | `doc/design_review.rst` |
+
+The checks were run on the commits of this version. `.ci/run` ran on a
+clean clone of the commit before the last change to the RTL. That change
+only dropped a synthesis attribute, and lint and the format check were run
+again on it. The unit, layout, gate-level and whole-engine figures are of
+the last commit.
 
 ## Known issues
 
-- The whole engine meets 425 MHz in synthesis (`make synth`) by 44 ps, and
-  by 1 ps in the synthesis tool's own estimate of the layout, whose latest
-  path is the same gradient bank loop. No timing has been run on the whole
-  engine after placement, and the worst report lists only its 20 worst
-  paths, so paths between units are known to have at least 60 ps of slack
-  and no more.
+- The whole engine misses 425 MHz in synthesis (`make synth`, default
+  build) on this version. On the last commit the timing report's worst
+  slack is -98 ps (total -7,285 ps). Its worst path runs from the window
+  register of one adaptation filter into the products of the other filter
+  of the same input, because synthesis joined the two filters' equal window
+  registers, and the other 19 of the 20 worst paths (-53 to -63 ps) start at the
+  pilot unit's forward flag (`forward_q`) in its stage-2 lock loop, which
+  meets by 151 ps when the pilot unit is synthesized alone. The synthesis
+  tool's own layout estimate meets by 4 ps. Two attempts were made on this
+  version. The first run, after the pilot and demapper changes, missed by
+  140 ps at the joined window registers. Keeping them apart with the keep
+  attribute gave -14 ps, the best figure, at the half-step select of the
+  step factor. Registering `2G` and `3G` and picking after the register
+  cleared that path, and that run missed by 169 ps on 20 paths from the
+  scheduler's slot register (`slot_q`) through the pop decode into the
+  ingress head sequence numbers (`head_seq_q`), a path between units that
+  the 40% port budgets of the unit syntheses hide (the pop enters the
+  sequence increment as its carry-in). The keep attribute was then dropped,
+  because it left the kept registers without buffer trees and `pf_adapt`
+  alone missed by 173 ps with it. The worst path of the whole engine moves
+  between units by 100 to 150 ps from run to run with changes elsewhere.
+  The next steps are copies of the filters' window registers that differ
+  in structure, so that synthesis cannot join them, a registered copy of
+  the pilot unit's forward flag per lane group, and the pop taken out of
+  the ingress increment's carry chain (a registered `head_seq + 1` per
+  context, picked by the pop).
 - The synthesis tool's own estimate and its timing report disagree by 100 to
   350 ps on the large units, and small changes of the RTL move a unit's
   slack by 50 to 100 ps. The figures above are from the timing report.
+- `.ci/run` took 2,133 s on a clean clone of this version, against the
+  requirements' aim of half an hour for the six targets. The machine was
+  running the min build's synthesis, layouts, unit syntheses and the
+  engine's channel-range runs beside it, and the three testbench builds
+  took about 1,000 s each instead of about 480 s. The previous version
+  took 1,233 s with less beside it. No work was spent on CI time.
+- The pilot unit's register copies and the step factor's copies of the
+  half-step flag rely on the synthesis attribute that keeps equal
+  registers apart, and a flow that ignores it joins them again. On the
+  adaptation filters' operand registers the same attribute left each
+  register driving its products without a buffer tree (`pf_adapt` alone
+  missed by 173 ps), so it is not used there.
 - `make channel-ranges`: 13 of 16 channels pass in both models, against a
   target of 16. DP-16-QAM on 4 slots at 100 kHz SOP rotation fails at 10 ps
   (a late or lost lock at 20 dB) and at 50 ps (both models lose lock at
@@ -388,7 +406,8 @@ the pieces changed by this version are not laid out again.
   plan, adaptation misses), and the pilot-masked statistic removes it in
   every traced run. The channel at 32 slots, 50 ps and 100 kHz, the miss of
   the previous version, now locks in both models with the half-step
-  settings. `make channel-ranges-engine` was not run on this version.
+  settings. `make channel-ranges-engine` passes all 16 channels, because it
+  checks lock and bit-exactness through the engine, not the BER target.
 - DP-16-QAM at seven and eight groups has little margin: in the
   floating-point model the recommended half-step settings locked the 32-slot
   50 ps, 100 kHz channel on 4 of 8 seeds (1 of 8 with the previous
@@ -400,10 +419,23 @@ the pieces changed by this version are not laid out again.
   in mid frame (restart block 1,025, frame position 32 of 64) it has not
   relocked 82,400 symbols later. Every beat is bit-exact against the model,
   and the 4-slot context beside it is bit-identical to the recorded pass.
-  The test keeps its settings (`mu_cma` 7, `mu_dd` 4, no half bits). With
-  the recommended seven-group settings the floating-point model locked the
-  DP-16-QAM part after 28,096 symbols, but with 79,219 bit errors in
-  420,864 bits after lock, where the test asks for none.
+  The test keeps its settings (`mu_cma` 7, `mu_dd` 4, no half bits), which
+  hand over to decision-directed mode at block 128, when only two CMA
+  updates have reached the taps (`D` = 84). The format commit is not the
+  cause: in the bit-exact model the DP-16-QAM part after the restart is
+  lane for lane that of a context that starts in DP-16-QAM. The channel
+  (50 ps, 100 kHz SOP rotation, 11.9 GBd) is beyond what seven groups
+  acquire cleanly. With the recommended seven-group settings both models
+  relock (floating-point model after 30,528 symbols, bit-exact after
+  30,400) and then lose lock again, and a clean DP-16-QAM start on the same
+  channel held lock on 5 of 8 seeds in the floating-point model, none of
+  them without bit errors after lock. At seven and eight groups the frame
+  locks inside the CMA time at an output SNR of 12 to 16 dB, so such a
+  context has bit errors after lock until the decision-directed loop pulls
+  in, and the frequency estimate before frame lock still carries the
+  pilot pairs' bias (50 to 400 MHz during CMA on this channel). The figure
+  of 28,096 symbols given before came from an estimator rule that was not
+  kept.
 - `make accuracy-model` meets its bound with little margin: the bit-exact
   BER is 9.6% above the floating-point one (bound 10%), where the previous
   version was 0.2% below. The floating-point BER fell from 2.04e-2 to
@@ -411,13 +443,14 @@ the pieces changed by this version are not laid out again.
 - `slips_formats` passes with little margin for DP-16-QAM. Dropping two or
   three quarters of the DP-16-QAM average at the first pilot-masked block
   gave it one bit error before the first step.
-- A commit that clears `rde` or lowers `cma_periods` inside an update period
-  sums errors of two modes in one gradient and steps it with the step of the
-  mode of the block ending the period (review case T17). With the 16-bit
-  CMA error that one update can be up to 16 times larger than before.
-- Setting `adapt_en` on a context whose CMA periods all ended while it was
-  clear starts it in decision-directed mode from unadapted taps (review
-  case T18). A soft reset acquires again.
+- `adapt_resume` shows CMA first after adaptation is set, and no bit error
+  through CMA and the hand-over, but its context already locks on the
+  starting taps before that, because the testbench's channel leaves the
+  unadapted taps good enough for DP-QPSK decisions. No top-level test
+  acquires from an unlocked state after a pause of the adaptation.
+- A context that had formed `cma_periods` updates before its adaptation was
+  paused resumes in its own mode on the taps it has (review case T27). A
+  soft reset acquires again.
 - No test runs one context past 2^16 blocks, where the running frame
   position and `(n*P) mod N` part (review case T21). The model self-test
   and the store's unit bench check the running count.
