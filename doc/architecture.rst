@@ -755,10 +755,25 @@ distinct positions, so at most one lane matches each pilot, and the pilot
 quadrants and the second pilot's lane are selected with AND-OR logic instead
 of a priority chain.
 
-The unit alone meets 425 MHz with 191 ps to spare, 92,742 cells and
-14,928 um2 (``make synth-unit UNIT=pf_pilot``). The worst path is then the
-hunt table write in stage 1. The forms we tried on the way, each measured
-with the same target, were slower:
+The frame count of the block's context is compared against a wrap point
+per lane (``pilot_period - k``), registered from the input descriptor a
+stage ahead with the offset ``k - pilot_period``, so that stage 1 holds a
+compare and two adds side by side instead of an add, a compare and a
+subtract in a row. The frame read takes a context select decoded a stage
+ahead that a restart clears, and each group of eight lanes reads the hunt
+table through its own copies of the context select and of the read row,
+held one-hot. A block right behind one of its own context takes the row
+after that block's, because the frame state is written only at the end of
+the cycle. The pilot positions that the stage-2 compares read are copied
+per group of eight lanes as well. The copies are equal registers and carry
+the keep attribute, without which synthesis joins them.
+
+The unit alone meets 425 MHz with 151 ps to spare, 94,712 cells and
+15,278 um2 (``make synth-unit UNIT=pf_pilot``). The worst path is then the
+forwarded state select in the stage-2 lock loop. Before the wrap points and
+table copies the unit missed by 232 ps at the lane positions. The forms we
+tried on the way to the stage-1 state read, each measured with the same
+target, were slower:
 
 .. list-table::
    :header-rows: 1
@@ -829,12 +844,17 @@ Demapper
        non-pilot lanes
    * - 4
      - shift and saturation to 5-bit or 4-bit codes, pilot lanes squeezed out
-       and the fields packed for the format
+       by a slot select registered in stage 3, and the fields packed for
+       the format
    * - 5
      - output register
 
 A block holds at most two pilot lanes, so output slot ``j`` takes lane ``j``,
-``j+1`` or ``j+2``.
+``j+1`` or ``j+2``. The choice is formed in stage 3 from the pilot mask and
+registered as three select bits per slot, with the count of pilots ahead of
+each lane as a log-depth scan, because a running count across the block and
+the select behind it missed the clock in stage 4. The unit alone then meets
+425 MHz with 280 ps to spare (``make synth-unit UNIT=pf_demap``).
 
 Egress
 ------
@@ -935,9 +955,9 @@ clock.
    * - 9
      - accumulate into the context's gradient, bank write
    * - 10
-     - step factor ``(2 + half)*G``, a shift and an add
+     - step factor, ``2G`` and ``3G`` registered side by side
    * - 11, 12
-     - shift by ``mu + 1``, rounding and saturation
+     - half-step choice, shift by ``mu + 1``, rounding and saturation
    * - 13
      - orthogonality constraint, update registered at ``t0 + 71``
 
@@ -1056,6 +1076,10 @@ are added back in the lane sum, because the whole product missed the clock
 by 59 ps. The step factor ``(2 + half)*G`` has a stage of its own: with the
 shift by ``mu + 1`` in the same stage it missed by 24 ps, and folding the
 rounding into the orthogonality stage to save the cycle missed by 3 ps. The
+stage registers ``G`` and ``3G``, and the half step picks between ``2G`` and
+``3G`` after the register, from a kept copy of the flag per tap. With the
+pick ahead of the register, synthesis of the whole engine moved it in front
+of the carry chain, behind the flag's buffer tree of about 6,000 loads. The
 update is therefore registered at ``t0 + 71``, well inside
 ``UPDATE_DEADLINE``.
 
