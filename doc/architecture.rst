@@ -13,9 +13,12 @@ Units
 .. code-block:: text
 
    s_axis -> pf_ingress -> pf_sched -> pf_ctx_store -> pf_ffe -> pf_foe -> pf_bps -> pf_pilot -> pf_demap -> pf_egress -> m_axis
-                                             ^             |         |         |
-                                             |             +---------+---------+--> pf_adapt
-                                             +-------------------------------------------+
+                                          ^    |          |                   |          |
+                                          |    |          +--> pf_foe_est     |          |
+                                          |    |          |            |      |          |
+                                          |    +----------+------------+------+----------+--> pf_adapt
+                                          |                                                       |
+                                          +-------------------------------------------------------+
    APB <-> pf_regs (shadow and active configuration, commit, status, counters, interrupt)
 
 .. list-table::
@@ -31,18 +34,24 @@ Units
      - calendar, commits at the round boundary, issue, drain
      - group ownership, epoch, generation, active configuration
    * - ``pf_ctx_store``
-     - taps and pending updates, FFE tails
-     - taps (flops), pending updates (RAM), tails (flops)
+     - taps, pending records, FFE tails, applied frequency and frame copy
+     - taps, tails, applied frequency, frame copy and frame position
+       (flops), pending records (tags and frame states in flops, deltas
+       and frequencies in RAM)
    * - ``pf_ffe``, ``pf_ffe_input``, ``pf_ffe_lane``
      - 2x2 butterfly, one lane module per output symbol
      - none
    * - ``pf_adapt`` and its ``pf_adapt_*`` modules
      - CMA, radius-directed and decision-directed errors, gradient
-       accumulation, updates
+       accumulation, records
      - accumulators, period count, mode
-   * - ``pf_foe`` and its modules
-     - second- or fourth-power frequency estimate, CORDIC, phase ramp
-     - average, phase accumulator, last symbol
+   * - ``pf_foe_est`` and its modules
+     - second- or fourth-power frequency estimate, CORDIC, beside the tap
+       loop
+     - average, block count, last symbol
+   * - ``pf_foe``
+     - phase ramp of the applied frequency, derotation
+     - phase accumulator
    * - ``pf_bps``
      - blind phase search and unwrap per polarization
      - last sub-block sums, unwrapped phase
@@ -88,39 +97,74 @@ first, the phase search with at most one add in front.
    * - FFE input (``AT_FFE``)
      - 4
      - descriptor, extended samples, taps
-   * - FOE input (``AT_FOE``)
+   * - FOE and estimator input (``AT_FOE``)
      - 10
      - descriptor, FFE outputs
    * - BPS input (``AT_BPS``)
-     - 41
+     - 16
      - descriptor, FOE outputs, lane phases
    * - pilot input (``AT_PILOT``)
-     - 57
+     - 32
      - descriptor, BPS outputs, adaptation feed
    * - demapper input (``AT_DEMAP``)
-     - 61
+     - 36
      - descriptor, streams, pilot mask, lock
+   * - pilot state and estimate at ``pf_adapt`` (``AT_RECORD``)
+     - 36
+     - ``pf_frame_t`` from ``pf_pilot``, ``f_b`` from ``pf_foe_est``
    * - egress queue write (``AT_EGRESS``)
-     - 66
+     - 41
      - descriptor, LLR fields, count, lock
-   * - tap update written (``UPDATE_DEADLINE``)
-     - at most 92
+   * - record leaves ``pf_adapt`` (``UPDATE_AT``)
+     - 46
+     - ``pf_update_t``
+   * - latest record write (``UPDATE_DEADLINE``)
+     - 48
      - ``pf_update_t``
 
-Block ``n + D`` of a context is issued at least ``32*R = 96`` cycles after
-block ``n``, even when the context owns every slot. An update written by cycle
-``t0 + 92`` is therefore in the pending store before its target is issued.
-``R`` is the smallest number of rounds that covers the latency from the tap
-read to the finished update (about 70 cycles with the frequency estimator and
-the rotator pipelined for 425 MHz). ``UPDATE_DEADLINE`` leaves the four
-cycles that the store needs between the write and the target's issue.
+``LAT_FOE`` is 6 and ``LAT_FOE_EST`` is 26. The egress ownership delay
+``EGRESS_OWN_DELAY`` is ``AT_EGRESS + 1`` = 42.
+
+Update loop
+~~~~~~~~~~~
+
+A context's groups are fixed within a generation, because only a commit
+that changes ``groups`` moves them and that commit restarts the context.
+Group ``g`` holds slots ``g``, ``g+8``, ``g+16`` and ``g+24``, so a context
+with ``k`` groups owns exactly ``k`` slots in any 8 consecutive cycles, and
+block ``n + M*k`` is issued at least ``8*M`` cycles after block ``n``. With
+``D = M*groups`` the loop is therefore ``8*M`` cycles long on every share,
+counted from the issue of a source block to the earliest issue of its
+target. ``M`` (``UPDATE_PERIODS``) is 6, which gives 48 cycles and ``D``
+from 6 to 48 blocks.
+
+``M`` is the smallest number of 8-cycle periods that covers the latency
+from the issue to the record leaving ``pf_adapt`` (``UPDATE_AT`` = 46).
+Five periods would give 40 cycles. ``UPDATE_DEADLINE`` equals the loop
+length, so a record may reach the store in its target's issue cycle, and
+the store forwards it into the target's tag copy (context store). A static
+check in ``pf_adapt`` ties ``UPDATE_AT`` to ``UPDATE_DEADLINE``.
+
+Two choices keep the loop this short. The delay counts 8-cycle periods, not
+whole 32-cycle rounds. And of the frequency estimator only the phase ramp,
+the phase accumulator and the derotation (``pf_foe``, 6 cycles) sit between
+the FFE and the phase search. The statistic, the average and the CORDIC
+(``pf_foe_est``) run beside the loop from the FFE output before derotation.
+Their result for a block ``n`` that ends a period rides in that block's
+record and applies from block ``n + D``, like the taps and the frame copy. The
+statistic never sees the derotation, so the estimate is feed-forward and the
+lag of ``D`` to ``D + U - 1`` blocks is a pure delay on it, which adds no
+loop around the estimator. The phase search tracks what the lagging
+frequency leaves.
 
 Context store
 -------------
 
-The context store keeps three kinds of per-context state: the stored taps and
-the FFE tail in flops, and up to ``PENDING`` tap updates per context, whose
-tags (valid, target, generation) are flops and whose deltas sit in a RAM.
+The context store keeps the stored taps, the FFE tail, the applied
+frequency, the frame copy and the frame position of every context in flops.
+Up to ``PENDING`` records per context wait beside them, with their tags
+(valid, target, generation) and frame states in flops and their deltas and
+frequencies in a RAM.
 Consecutive blocks of one context can be issued in consecutive cycles, so
 every read-modify-write of this state closes in one stage, and the stage
 before it receives the result of the block one cycle ahead by forwarding.
@@ -145,11 +189,13 @@ before it receives the result of the block one cycle ahead by forwarding.
      - output
      - descriptor, extended samples and multiplier taps to the FFE
 
-Two forwarding paths keep the state exact:
+Three forwarding paths keep the state exact:
 
 - The check stage takes the read pointer and the popped or flushed entries
   of the block checked in the previous cycle when it has the same context,
   because the tag copy was made before that pop.
+- The tag copy takes the record pushed in the same cycle when it has the
+  block's context, because that push can be the block's own record.
 - The taps and tail read in the check stage take the merge result of the
   block one cycle ahead when it has the same context. Every block writes its
   taps back, changed or not, so the forwarded value is always the current
@@ -158,46 +204,112 @@ Two forwarding paths keep the state exact:
 A block two or more cycles behind reads the registers after the write and
 needs no forwarding.
 
-Each pending entry's tag also holds the pilot state that its update carries.
-Per context the store keeps the state of the last applied update and the
-frame position of the next block, ``(cnt + P) mod N`` by one add and a
-conditional subtract. Both are flops read and written in the merge stage
-with the same forwarding as the taps, and the restart block starts them from
-not locked and zero. A block that applies an update takes that update's
-state. The store writes both into the descriptor it hands to the FFE, so
-the frequency estimator sees the frame state exactly ``D`` blocks or more
-after the block that left it, like the taps. Pushes that land after a block copied its tags can only
-target later blocks, so the copy never misses the block's own update.
+Each pending entry also holds the frame state (in its tag) and the
+frequency (beside the delta in the RAM) that its record carries. Per
+context the store keeps the applied frequency and the frame copy of the
+last applied record, and the frame position of the next block,
+``(cnt + P) mod N`` by one add and a conditional subtract. These are flops
+read and written in the merge stage with the same forwarding as the taps. A
+block that applies a record takes that record's frequency and frame state.
+The store writes all three into the descriptor it hands to the FFE
+(``freq``, ``frame`` and ``frame_pos``), so ``pf_foe`` derotates by a
+frequency and the estimator's pilot mask reads a frame state formed ``D``
+blocks or more before, like the taps.
 
-Updates from ``pf_adapt`` are registered once before the push. An update
-written by ``t0 + 92`` is therefore pushed in cycle ``t0 + 93`` and is in the
-tags before its target, issued at ``t0 + 96`` or later, copies them at
-``t0 + 97``. A static check in the store ties this margin to
-``UPDATE_DEADLINE`` and ``R``.
+The restart block takes the centre-spike taps, zero frequency and a frame
+copy that is not locked, and writes them back as the context's state. The
+blocks after it keep that state until the generation's first record
+applies. A restart that replaced the state for its own block only would
+leave the next blocks on the old generation's frequency and frame copy. The
+restart block also starts from a zero tail and frame position zero, and
+leaves its own tail and the next frame position like any block.
+
+Records from ``pf_adapt`` are registered once before the push, so a record
+written as late as its target's issue cycle is pushed in the cycle in which
+that target copies its tags. The forwarded push covers this case, and a
+write-to-issue distance of zero still applies. Pushes after the copy can
+only target later blocks. Without the forwarding a record would have to be
+written at least one cycle before its target's issue. In the engine a record
+leaves ``pf_adapt`` at ``t0 + 46`` and its target issues at ``t0 + 48`` at
+the earliest, so the forwarded case arises only in the store's unit
+testbench and its formal harness. We keep it as margin for the adaptation's
+stages. A static check in the store ties ``UPDATE_DEADLINE`` to the spacing
+of ``8*M`` cycles.
+
+A restart block clears every pending record of its context, whatever the
+tags hold, and a record whose generation is not the one last checked for
+its context is dropped on arrival. A record is pushed at most
+``UPDATE_DEADLINE + 1`` = 49 cycles after its source's issue (47 in the
+engine), and a generation changes at most once per round, so the 4-bit generation cannot wrap between a record's source and its
+push. A context that issues no block through sixteen or more generation
+changes therefore cannot meet an old record with a matching generation,
+because its restart block has flushed the ring before any record of the new
+generation arrives.
 
 The pending deltas of all contexts share one RAM of ``CONTEXTS * PENDING``
 entries, addressed by context and slot. Each context's slots form a ring
 with a read and a write pointer of ``log2(PENDING)`` bits and a valid bit per
-slot. Updates are pushed in the order of their sources, so targets increase
+slot. Records are pushed in the order of their sources, so targets increase
 around the ring from the read pointer, and the head is the only entry a
-block can match. With ``U * PENDING >= D`` at most ``PENDING`` formed updates
-wait, and a push into a valid slot is an assertion failure, as is a due
-update that is missing when its target is checked.
+block can match. With ``U * PENDING >= D`` at most ``PENDING`` records wait,
+and a push into a valid slot is an assertion failure. Every period end
+forms a record whatever ``adapt_en``, so a due record that is missing when
+its target is checked is an assertion failure as well.
 
-The unit testbench issues one context at distances 1 to 5 with updates and
-restarts at each, writes updates from 4 to 95 cycles ahead of their targets,
-and fills all eight slots of a 5-group context at its shortest legal period
-(``U`` = 8, ``D`` = 60). The formal harness keeps the four-cycle margin
-between an update write and its target's issue.
+The unit testbench and the formal harness both include a record written in
+its target's issue cycle, the forwarded case.
 
 Frequency estimator
 -------------------
 
-``pf_foe`` runs in 31 stages (``LAT_FOE``), counted below from ``AT_FOE``.
-The unit registers its inputs, because a unit is laid out alone with 40% of
-the period spent outside each port. Each stage holds at most one multiply,
-and each product is registered before the stage that sums, rounds and
-saturates it.
+The estimate is formed by ``pf_foe_est`` beside the tap loop and applied by
+``pf_foe`` inside it. ``pf_foe_est`` takes the descriptor and the FFE
+outputs at ``AT_FOE`` and presents ``f_b`` of every block with its valid bit
+and context ``LAT_FOE_EST`` = 26 cycles later, at ``AT_RECORD``. That is the
+cycle in which ``pf_pilot`` presents the frame state of the same block, and
+``pf_adapt`` puts both into the record when the block ends a period. The
+engine asserts that the two outputs carry the same block.
+
+Derotation
+~~~~~~~~~~
+
+``pf_foe`` runs in ``LAT_FOE`` = 6 stages, counted from ``AT_FOE``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0
+     - phase ramp ``(k+1)*g`` of every lane, from ``g`` = the descriptor's
+       ``freq`` when ``foe_en`` is set and 0 otherwise
+   * - 1
+     - per-context phase accumulator (one add, zero for a restart block)
+       and the lane phases
+   * - 2 to 5
+     - derotation (``pf_rotate``) of the FFE outputs, which reach the
+       rotators through two registers
+
+The accumulator keeps the phase already advanced by the block's own ramp,
+``Phi + P*g``, which is the phase of the block's last lane. The next block
+of the context then adds only its ramp, so the loop holds one add and
+closes in stage 1 without forwarding. ``pf_foe_ramp`` holds the ramp, the
+accumulator and the line that delays the lane phases by ``ROTATE_LAT`` to
+``phi_o``. ``pf_foe`` connects it, the two symbol registers, the ``2P``
+derotators and a descriptor line of ``LAT_FOE`` stages.
+
+The frequency comes with the descriptor from the context store, so the FFE
+outputs need no delay line while an estimate is formed. Two registers
+bring them level with the lane phases, and the unit holds no RAM.
+
+Estimate
+~~~~~~~~
+
+``pf_foe_est`` runs in 26 stages (``LAT_FOE_EST``), counted below from
+``AT_FOE``. The unit registers its inputs, because a unit is laid out alone
+with 40% of the period spent outside each port. Each stage holds at most one
+multiply, and each product is registered before the stage that sums, rounds
+and saturates it.
 
 .. list-table::
    :header-rows: 1
@@ -242,11 +354,7 @@ saturates it.
    * - 11 to 24
      - CORDIC, one iteration per stage
    * - 25
-     - frequency from the angle, phase ramp
-   * - 26
-     - phase accumulator loop
-   * - 27 to 30
-     - derotation (``pf_rotate``) of the delayed FFE outputs
+     - frequency from the angle, output registers
 
 The first product uses three multiplies in place of four, with
 ``re = e.re*(y.re + y.im) - y.im*(e.re - e.im)`` and
@@ -268,9 +376,8 @@ report is 100 to 230 ps more pessimistic than that estimate. The product
 half of ``im``, because the whole product from the ``v`` register was the
 unit's worst path.
 
-Three per-context recurrences close in one stage each: the last symbols in
-stage 0, the average and its saturating block count in stage 9 and the phase
-accumulator in stage 26. The
+Two per-context recurrences close in one stage each: the last symbols in
+stage 0 and the average with its saturating block count in stage 9. The
 average is read in stage 8. When the block one cycle ahead is in the loop
 with the same context, its result has not been written back yet, so the
 read register takes that block's sum instead. The average keeps
@@ -283,10 +390,11 @@ the negation, so rounding adds no adder to the loop.
 A zero mean forces the angle to 0 through a flag that travels beside the
 CORDIC stages.
 
-The pilot lane mask takes the frame state and the frame position from the
-descriptor. Stage 1 forms ``qp - frame_pos``, stage 2 forms ``d`` and
+The pilot lane mask takes the frame copy and the frame position from the
+descriptor, where the context store put the frame state of the last applied
+record. Stage 1 forms ``qp - frame_pos``, stage 2 forms ``d`` and
 ``d - N`` side by side with one add or subtract each, and stage 3 marks lane
-``k`` when ``k - d`` or ``k - (d - N)`` is 0, 1 or 2 and the state is
+``k`` when ``k - d`` or ``k - (d - N)`` is 0, 1 or 2 and the copy is
 locked, so no compare with ``N`` and no divide is needed. A block holds at
 most one pilot pair because ``P`` is below the shortest period, which a
 static check ties. The mask joins the DP-8-QAM and DP-16-QAM pair masks in
@@ -297,19 +405,16 @@ the pre-rotation ``X`` is ``|x| + |y|`` and ``Y`` is ``+-(|y| - |x|)``,
 which are single sums of the inputs with their signs in the operands and
 carry-ins. The signs and the sign-folded operands (the ones' complement of
 a negative input) are registered in stage 10, so every later stage holds
-one iteration.
-The phase ramp and the per-context phase accumulator follow, and the
-derotation reads the FFE outputs from a RAM delay line, so the estimate of a
-block is applied to that same block.
+one iteration. Stage 25 shifts the angle by the block's format and does not
+look at ``foe_en``, because the record carries the estimate whatever
+``foe_en`` and ``pf_foe`` applies the gate.
 
 The estimator is split into modules of its own, so that each can be
-synthesized and laid out alone at the min build. ``pf_foe`` holds no logic
-of its own: it connects the instances below, the descriptor line, the
-symbol delay (``pf_delay_ram``) and the ``2P`` derotators (``pf_rotate``).
-The descriptor line is a ``pf_desc_line`` of ``LAT_FOE`` stages held in
+synthesized and laid out alone at the min build. ``pf_foe_est`` connects the
+instances below and a descriptor line of ``LAT_FOE_EST`` stages held in
 ``pf_foe_desc_line``, which brings out only the fields of the stages that
-the instances read, and the last stage. The line can then be laid out
-alone with few ports.
+the instances read, and the last stage. The line can then be laid out alone
+with few ports.
 
 .. list-table::
    :header-rows: 1
@@ -345,10 +450,6 @@ alone with few ports.
      - 1
      - 10 to 24
      - angle of the mean
-   * - ``pf_foe_ramp``
-     - 1
-     - 25 to 30
-     - frequency, phase ramp, phase accumulator and the lane phases' line
 
 Every format-dependent choice is made from the descriptor of the stage that
 uses it (``desc.cfg.format``):
@@ -571,15 +672,20 @@ indexed by context are ``[CONTEXTS-1:0]``.
 ``pf_ctx_store``:
 
 - ``issue_i`` (``pf_desc_t``) at 0, ``block_i`` (``in_block_t``) at 2
-- ``update_i`` (``pf_update_t``) from ``pf_adapt``
+- ``update_i`` (``pf_update_t``) the record from ``pf_adapt``, at the latest
+  in its target's issue cycle
 - ``desc_o``, ``ext_o`` (``ext_block_t``), ``taps_o`` (``taps_t``) at
-  ``AT_FFE``, with the descriptor's ``frame`` and ``frame_pos`` filled in
+  ``AT_FFE``, with the descriptor's ``freq``, ``frame`` and ``frame_pos``
+  filled in
 
 ``pf_ffe``: ``desc_i``, ``ext_i``, ``taps_i`` at ``AT_FFE``; ``desc_o``,
 ``y_o`` (``sym_block_t``) at ``AT_FOE``.
 
 ``pf_foe``: ``desc_i``, ``y_i`` at ``AT_FOE``; ``desc_o``, ``z_o``
 (``sym_block_t``), ``phi_o`` (``lane_phase_t``) at ``AT_BPS``.
+
+``pf_foe_est``: ``desc_i``, ``y_i`` at ``AT_FOE``; ``valid_o``, ``ctx_o``
+and ``freq_o`` (``phase_t``, ``f_b`` of the block) at ``AT_RECORD``.
 
 ``pf_bps``: ``desc_i``, ``z_i``, ``phi_i`` at ``AT_BPS``; ``desc_o``, ``s_o``
 (``sym_block_t``), ``feed_o`` (``pf_dd_feed_t``) at ``AT_PILOT``.
@@ -589,17 +695,20 @@ indexed by context are ``[CONTEXTS-1:0]``.
 - ``ffe_desc_i``, ``ffe_ext_i`` at ``AT_FFE``
 - ``y_desc_i``, ``y_i`` at ``AT_FOE`` (the FFE outputs)
 - ``feed_desc_i``, ``feed_i`` at ``AT_PILOT``
-- ``frame_i`` (``pf_frame_t``) at ``AT_DEMAP``, the pilot state that the
-  block leaves behind, put into the update of a block ending a period
-- ``update_o`` (``pf_update_t``) by ``t0 + UPDATE_DEADLINE``
+- ``frame_i`` (``pf_frame_t``) and ``freq_i`` (``phase_t``) at
+  ``AT_RECORD``, the pilot state that the block leaves behind and its
+  frequency estimate, put into the record of a block ending a period
+- ``update_o`` (``pf_update_t``) at ``t0 + UPDATE_AT``, one record for
+  every period end, with a zero delta when ``adapt_en`` is clear
 - ``dd_mode_o[c]`` the last block of ``c`` was past CMA mode (``LIVE`` bit 3)
 
 ``pf_pilot``: ``desc_i``, ``s_i`` at ``AT_PILOT``; ``desc_o``, ``w_o``
 (``sym_block_t``, stream X in index 0), ``pilot_mask_o`` (``P`` bits),
 ``lock_o`` and ``frame_valid_o``, ``frame_ctx_o``, ``frame_o``
 (``pf_frame_t``, the state after the block's last lane, ``qp`` zero when not
-locked) at ``AT_DEMAP``; ``locked_o[c]``, ``swapped_o[c]``,
-``lock_acquired_o[c]``, ``lock_lost_o[c]``, ``slip_o[c]``.
+locked) at ``AT_DEMAP``, which equals ``AT_RECORD``; ``locked_o[c]``,
+``swapped_o[c]``, ``lock_acquired_o[c]``, ``lock_lost_o[c]``,
+``slip_o[c]``.
 
 ``pf_demap``: ``desc_i``, ``w_i``, ``pilot_mask_i``, ``lock_i`` at
 ``AT_DEMAP``; ``desc_o``, ``llr_o`` (``OUT_DATA_W`` bits), ``count_o``,
@@ -905,9 +1014,9 @@ A soft reset drops a block in two ways. An arriving block is compared with
 and dropped once it reaches the head. ``pf_sched`` sets ``keep_gen`` to the
 new generation on a soft reset. On a restarting commit it moves ``keep_gen``
 forward together with the generation when the generation is already seven
-ahead, so the distance stays between 0 and 7. A block reaches its queue 51
-cycles after issue, so it is at most two generations older than the
-context, and the comparison over half the 4-bit range is exact:
+ahead, so the distance stays between 0 and 7. A block reaches its queue 41
+cycles after issue (``AT_EGRESS``), so it is at most two generations older
+than the context, and the comparison over half the 4-bit range is exact:
 
 - A block issued after the last soft reset is at most seven generations
   newer than ``keep_gen`` and is kept.
@@ -922,14 +1031,15 @@ Adaptation
 ----------
 
 ``pf_adapt`` sees each block three times: the FFE input at ``AT_FFE``, the
-FFE output at ``AT_FOE`` and the phase search feed at ``AT_PILOT``. We keep
-only what the adapted lanes need (``TAPS`` input samples per lane and input,
-one output symbol per lane and output) and write it into two RAM delay lines
-that share one write pointer. They are read back so that all three parts of a
-block meet in one pipeline. Its cycles count from ``AT_PILOT``. Each read
-port counts its own pointer in step with the write pointer, because an
-address formed by subtraction fanned out to every macro tile and missed the
-clock.
+FFE output at ``AT_FOE`` and the phase search feed at ``AT_PILOT``, and it
+takes the block's pilot state and frequency estimate for the record at
+``AT_RECORD``. We keep only what the adapted lanes need (``TAPS`` input
+samples per lane and input, one output symbol per lane and output) and
+write it into two RAM delay lines that share one write pointer. They are
+read back so that all three parts of a block meet in one pipeline. Its
+cycles count from ``AT_PILOT``. Each read port counts its own pointer in
+step with the write pointer, because an address formed by subtraction
+fanned out to every macro tile and missed the clock.
 
 .. list-table::
    :header-rows: 1
@@ -959,7 +1069,10 @@ clock.
    * - 11, 12
      - half-step choice, shift by ``mu + 1``, rounding and saturation
    * - 13
-     - orthogonality constraint, update registered at ``t0 + 71``
+     - orthogonality constraint, zero delta forced when ``adapt_en`` is
+       clear, record register
+   * - 14
+     - record on ``update_o`` (``UPDATE_AT`` = ``AT_PILOT + 14`` = 46)
 
 The pipeline is split into modules of its own, so that each can be
 synthesized and laid out alone at the min build. ``pf_adapt`` holds no logic
@@ -1017,7 +1130,13 @@ first block of a period the mode is decided there from the count and the
 block's own ``cma_periods`` and ``rde`` and kept for the context, and the
 other blocks of the period take the kept mode. It travels with each block as
 three one-hot bits. The count advances at a period end only when the
-block's ``adapt_en`` is set. ``dd_mode_o`` is the flag of the last block of
+block's ``adapt_en`` is set. Every period end forms a record, whatever
+``adapt_en``, because the record also carries the frequency estimate and
+the frame state that the store applies at ``n + D``. When the period's last
+block has ``adapt_en`` clear, ``pf_adapt_ctrl`` raises a flag beside the
+step and ``pf_adapt_step`` loads zero into the record's delta in cycle 13.
+The errors, gradients and step run as usual, and the gradient bank still
+empties at the period end. ``dd_mode_o`` is the flag of the last block of
 each context.
 
 One ``pf_adapt_cma`` per output and adapted lane forms
@@ -1080,8 +1199,10 @@ stage registers ``G`` and ``3G``, and the half step picks between ``2G`` and
 ``3G`` after the register, from a kept copy of the flag per tap. With the
 pick ahead of the register, synthesis of the whole engine moved it in front
 of the carry chain, behind the flag's buffer tree of about 6,000 loads. The
-update is therefore registered at ``t0 + 71``, well inside
-``UPDATE_DEADLINE``.
+record therefore leaves at ``t0 + 46``, two cycles inside
+``UPDATE_DEADLINE``. Two more stages in the adaptation would still fit,
+and a third would need a seventh 8-cycle period in the loop and a longer
+``D`` on every share.
 
 The gradient bank holds one set of ``4*TAPS`` complex 34-bit accumulators
 per context in flops. Blocks of one context can arrive back to back, so the

@@ -530,3 +530,166 @@ yet, and the known-issues list in the README carries it.
        context, which is both the period's mode and ``dd_mode_o``.
      - ``unit_adapt``
      - passes
+
+Update loop in 8-cycle steps
+----------------------------
+
+The update loop that counts its delay in 8-cycle periods, with the
+frequency estimate formed beside the loop and carried in the period-end
+records, was read the same way before its RTL landed, which found cases L1
+to L4. The delay of R5, T4 and T10 is now ``D = 6*groups`` blocks, 48 cycles
+on every share. "Not yet run" below means the test has no result on the
+changed RTL in a ``.ci/run`` yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 7 25 21 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - State
+   * - L1
+     - If the pilot unit took its frame state from the record applied at
+       block ``n + D``, a slip found at block ``n`` would be corrected only
+       ``D`` to ``D + U - 1`` blocks later. On eight groups at ``U`` = 8
+       that is 48 to 55 blocks demapped a quarter turn off after a DP-QPSK
+       slip.
+     - high
+     - Only the copy that the estimator's pilot mask reads rides in the
+       record. The pilot unit keeps its own frame position, lock state and
+       slip rotation as one-stage recurrences, so a slip is corrected from
+       the block that detects it.
+     - ``slips_formats``, ``slips_groups``
+     - not yet run
+   * - L2
+     - With ``M`` = 6 the target of block ``n`` can issue at ``t0 + 48``.
+       With the estimator's statistic, average and CORDIC still in the
+       loop the record would leave ``pf_adapt`` at ``t0 + 71``. Without
+       them it leaves at ``t0 + 46``, inside the four cycles that the store
+       needed between a write and the target's issue, so on eight groups
+       with every slot used the record is missing when its target is
+       checked.
+     - high
+     - The estimator's statistic, average and CORDIC run beside the loop
+       (``pf_foe_est``) and reach ``pf_adapt`` at ``AT_RECORD``. The store
+       forwards the record pushed in a block's tag-copy cycle into that
+       copy, so a record written in its target's issue cycle still applies
+       (``UPDATE_DEADLINE`` = 48).
+     - ``update_delay_corner`` (every share), ``unit_ctx_store`` (record
+       written in its target's issue cycle), ``ctx_store:proof``
+     - not yet run
+   * - L3
+     - The restart block took the centre-spike taps, zero frequency and a
+       frame copy that is not locked for itself only. On a context whose
+       estimate had settled, blocks 1 to ``U + D - 2`` of the new
+       generation would be derotated by the old generation's frequency and
+       masked by its frame, where the specification gives ``F`` = 0 and no
+       mask until the first record applies.
+     - high
+     - The restart block writes its initial taps, applied frequency and
+       frame copy back as the context's own, and the blocks after it keep
+       them until the first record applies.
+     - ``restart_after_freq``, ``format_reconfig``
+     - not yet run
+   * - L4
+     - The loop length holds only while a context's slots are fixed within
+       a generation. A commit without a restart (a step field, for example)
+       that rebuilt the context's groups, even to the same count, would move
+       its slots, and block ``n + D`` could issue fewer than 48 cycles after
+       block ``n``, ahead of its record.
+     - high
+     - A commit that leaves the share unchanged keeps the context's groups,
+       as the calendar rule already said, and a proof and a top-level test
+       cover that case directly.
+     - ``sched:proof`` (``share_kept``), ``adapt_en_commit_groups``
+     - not yet run
+
+A second reader took the requirements and the changed specification and
+architecture text only, after the RTL of the change was written, and worked
+cases through the store's handling of older generations, the forwarded
+push, ``foe_en`` and the recommended settings. It found F1 to F5. Its clean
+cases include the loop length on shares of one, two (groups 0 and 5) and
+eight groups, the ring occupancy of ``ceil(D/U)`` records within a
+generation, bubbles, restart write-back with a block one cycle behind,
+``adapt_en`` commits mid-period, sequence wrap, pilots off and slips on a
+pilot.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 7 25 21 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - State
+   * - F1
+     - If the store dropped older-generation records only at the head, a
+       context that issues no block through sixteen generation changes
+       would meet its old records with a matching 4-bit generation: on one
+       group, records of blocks 95 to 100 (targets 101 to 106) wait while
+       sixteen soft resets pass, and the new generation's block 6 finds
+       target 101 at the head.
+     - high
+     - The plan already had the restart block clear the context's whole
+       ring, and a record whose generation is not the one last checked is
+       dropped on arrival. A record reaches the store at most 47 cycles
+       after its source, so the generation cannot wrap in between. The
+       architecture now says so.
+     - ``ctx_store:proof`` (the ring holds only current-generation
+       records), ``generation_wrap``, ``unit_ctx_store`` (restarts with
+       records in flight)
+     - not yet run
+   * - F2
+     - The same head-only flush would leave stale records at the head after
+       a commit from five groups (``D`` = 30, ``U`` = 4) to one group with
+       ``U`` = 1: seven or eight old records are pushed over 44 cycles and
+       the new generation checks only six times before its first record
+       is due.
+     - high
+     - As F1, the restart block flushes the whole ring and later stale
+       pushes are dropped on arrival.
+     - ``ctx_store:proof``, ``unit_ctx_store`` (a five-group fill case
+       with restarts)
+     - not yet run
+   * - F3
+     - The forwarded push cannot occur in the engine: a record leaves
+       ``pf_adapt`` at ``t0 + 46`` and its target issues at ``t0 + 48`` at
+       the earliest. The architecture said the store needed four cycles
+       without forwarding, where one is enough.
+     - low
+     - The architecture states the cycles and that the forwarded case is
+       reached only in the store's unit testbench and formal harness, kept
+       as margin for the adaptation's stages. Its top-level cover point is
+       therefore not claimed.
+     - ``unit_ctx_store`` (fails unless distance zero is applied),
+       ``ctx_store:cover``
+     - not yet run
+   * - F4
+     - The specification said that ``foe_en`` chooses whether a block is
+       derotated, while its formula rotates a block with ``foe_en`` clear
+       by the held ``Phi``. A model written from the prose would differ on
+       every block after ``foe_en`` is cleared on a context whose ``F`` is
+       not zero.
+     - low
+     - The specification now says that a block with ``foe_en`` clear has a
+       zero ramp and is rotated by the held ``Phi``, which does not
+       advance.
+     - ``foe_track_adapt_off`` (``foe_en`` cleared and set again with
+       ``F`` not zero, bit-exact)
+     - not yet run
+   * - F5
+     - The recommended settings were found with the earlier delay of 12 to
+       96 blocks, so the one-group advice and the seven- and eight-group
+       DP-16-QAM steps rested on a loop twice as long.
+     - low
+     - The floating-point model was run again at ``D = 6*groups`` on the
+       16 channel ranges and the ``format_reconfig_28`` channel, three
+       seeds each, and the specification takes its settings.
+     - ``channel-ranges-float``, ``channel-ranges``,
+       ``format_reconfig_28``
+     - not yet run

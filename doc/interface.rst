@@ -49,11 +49,11 @@ Parameters
    * - ``PENDING``
      - 8
      - fixed
-     - tap updates waiting per context
-   * - ``R``
-     - 3
+     - records waiting per context
+   * - ``M``
+     - 6
      - fixed
-     - rounds of update delay
+     - update delay in 8-cycle periods (``D = M*groups`` blocks)
    * - ``S``
      - 4
      - fixed
@@ -253,9 +253,15 @@ radius-directed loop does not follow a level that grows by more than about
 half: every symbol then falls on the inner decision level, and the gain
 settles short of the new level. The first block issued in a new generation is the
 restart block (TUSER restart bit set). Every stage starts the restart block
-from the initial state listed with that stage. Tap updates formed from older
-generations are discarded. ``n``, the block index, is the block's sequence
-number minus that of its generation's restart block, modulo 2^16.
+from the initial state listed with that stage. ``n``, the block index, is the
+block's sequence number minus that of its generation's restart block, modulo
+2^16.
+
+The restart block also writes its initial taps, applied frequency and
+frame copy back as the context's own. The blocks after it therefore keep
+the initial taps, an applied frequency ``F`` of 0 and a frame copy that is
+not locked until the generation's first record applies (tap updates).
+Records formed in older generations are discarded.
 
 FFE
 ~~~
@@ -278,31 +284,92 @@ generator must place symbol centers on even samples.
 Tap updates
 ~~~~~~~~~~~
 
-The update delay is ``D = 4*R*groups = 12*groups`` blocks (12 to 96), fixed
-per generation. An update period is ``U = 2^upd_log2`` blocks. When block ``n``
-ends a period (``(n+1) mod U = 0``) and ``adapt_en`` is set, an update is
-formed from the gradient accumulated over the period and is added to the
-stored taps exactly when block ``n + D`` is issued, before that block is
-filtered: ``H = sat(H + delta, 22)`` component by component. A commit is
-legal only if ``U * PENDING >= D``, so the shortest period is 2 blocks at one
-group and 16 blocks at six to eight groups, and the reset value
+The update delay is ``D = M*groups = 6*groups`` blocks (6 to 48), fixed per
+generation. An update period is ``U = 2^upd_log2`` blocks. Every block ``n``
+that ends a period (``(n+1) mod U = 0``) forms a record, whatever
+``adapt_en``. The record holds:
+
+- ``delta``, the tap update formed below when the block's ``adapt_en`` is
+  set, and zero in every component when it is clear;
+- ``freq``, the frequency estimate ``f_n`` after block ``n`` (frequency
+  offset), whatever ``foe_en``;
+- ``frame``, the pilot state that block ``n`` leaves behind (frequency
+  offset).
+
+The record of block ``n`` applies exactly when block ``n + D`` of the same
+generation is issued, and block ``n + D`` already uses the new values. The
+stored taps become ``H = sat(H + delta, 22)`` component by component, the
+applied frequency ``F`` becomes ``freq`` and the frame copy becomes
+``frame``. Every other block takes the values left by the last record
+applied before it, or the restart block's state before the generation's
+first record.
+
+A commit is legal only if ``U * PENDING >= D``. The shortest period is
+therefore 1 block at one group, 2 blocks at two groups, 4 blocks at three to
+five groups and 8 blocks at six to eight groups, and the reset value
 ``upd_log2`` = 4 is legal at every share.
 
 An update sums ``4U`` gradient terms, so the step per symbol follows
 ``mu + upd_log2``. The recommended steps under the formats are for
-``upd_log2`` = 4. The tap loop lags by about ``D + U/2`` blocks, so on one
-group (``D`` = 12) the period of 16 blocks is what keeps the taps from
-following 100 kHz polarization rotation. There we use ``upd_log2`` = 2 and
-keep the step per symbol and the CMA time: ``mu_cma`` and ``mu_dd`` are
-lowered by two and ``cma_periods`` is multiplied by four. The shortest
-period, 2 blocks, did not let the DP-16-QAM CMA acquire in our channel runs.
-On seven and eight groups DP-16-QAM at ``L`` = 20 ADC units takes
-``mu_cma`` = 8 and ``mu_dd`` = 4, both with the half bit set, and
-``cma_periods`` = 64. With the 84 to 96-block delay a CMA step of 2^-7 makes
-the gain loop ring, and 2^-8 leaves the CMA output too noisy for the
-decision-directed hand-over on a 50 ps, 100 kHz channel. The margin is
-small there (the floating-point model locked four of eight seeds of that
-channel), because the delay itself is the limit.
+``upd_log2`` = 4.
+
+The tap loop lags by about ``D + U/2`` blocks. The settings below for one
+and for seven or eight groups come from floating-point channel runs at
+``D = 6*groups`` (``make channel-ranges-float``, three seeds), with
+DP-QPSK and DP-16-QAM at ``L`` = 20 ADC units, 10 and 50 ps DGD and 10 and
+100 kHz polarization rotation. On one group a period of 16 blocks does not
+follow 100 kHz rotation, so we use ``upd_log2`` = 2 and keep the step per
+symbol by lowering ``mu_cma`` and ``mu_dd`` by two. ``cma_periods`` = 64
+there gave fewer slips and no lock loss, where 256 lost lock on two of four
+DP-QPSK seeds. On eight groups the DP-16-QAM decision-directed step of
+``2^-3`` halved the BER after warm-up against ``1.5*2^-4``, and a CMA step
+of ``2^-7`` left the BER near 5e-2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - groups
+     - ``upd_log2``
+     - ``mu_cma``
+     - ``mu_dd``
+     - ``cma_periods``
+   * - DP-QPSK
+     - 1
+     - 2
+     - 2
+     - 1
+     - 64
+   * - DP-QPSK
+     - 8
+     - 4
+     - 4
+     - 3
+     - 64
+   * - DP-16-QAM
+     - 1
+     - 2
+     - 5
+     - 2
+     - 64
+   * - DP-16-QAM
+     - 7
+     - 4
+     - 7
+     - 3, half bit set
+     - 64
+   * - DP-16-QAM
+     - 8
+     - 4
+     - 8, half bit set
+     - 3
+     - 64
+
+The seven-group row is the setting that a format commit to DP-16-QAM on a
+settled DP-QPSK context takes (``format_reconfig_28``). The floating-point
+model relocks there after 17,408 to 23,296 symbols on three seeds and then
+leaves 1 to 3 bit errors in the last 16,864 symbols, which the verification
+plan lists as a miss.
 
 The adapted symbols of a block are ``k_s = s*P/S``, ``s`` = 0 to ``S-1``. For
 each, and each output ``o``, an error ``e_o`` is formed (16-bit complex in
@@ -314,7 +381,7 @@ gradient accumulates::
 with ``re = e.re*x.re + e.im*x.im`` and ``im = e.im*x.re - e.re*x.im``, exact
 to 34 bits (``S*U`` terms of at most 2^23 each, with ``U`` at most 64). The
 accumulator starts empty at the restart block and after every block that
-ends a period, whether or not an update is formed. At the end of a period::
+ends a period, whatever ``adapt_en``. At the end of a period::
 
   delta[o][i][t] = sat(rnd((2 + half)*G[o][i][t], mu + 1), 22)
 
@@ -419,21 +486,26 @@ about ``2 Im(b/a)``. At 100 kHz SOP rotation we measured 12 degrees on both
 outputs of a 16-QAM context, and that pair of outer points carried a fifth
 of the statistic.
 
-The frame state reaches the estimator with the tap updates, so it lags by
-the update delay like the taps. Every update carries the pilot state that
-the block ending its period leaves behind (after its last lane): ``locked``
-when that state is LOCKED, and the pilot position ``qp``. A block takes the
-state carried by the last update applied to the taps at or before it, in its
-generation, and is pilot-masked when that state is locked. Before the first
-update of a generation the state is not locked, and with pilots off
-(``N = pilot_period = 0``) no block is pilot-masked. In a pilot-masked
-block, lane ``k`` is left out (in both outputs, and for DP-BPSK in the pair
-sum) when ``(cnt + k - qp) mod N`` is 0, 1 or 2. ``cnt`` is the frame
-position of the block's first lane, the count of symbols since the restart
-block modulo ``N`` that the pilot unit uses, kept as a running count (the
-block index ``n`` wraps at 2^16, so ``(n*P) mod N`` is not the same). With
-``adapt_en`` clear no update is formed, so the state stops changing once the
-updates already formed have been applied.
+The frame state reaches the estimator in the records, so it lags by the
+update delay like the taps. Every record carries the pilot state that its
+block leaves behind (after its last lane): ``locked`` when that state is
+LOCKED, and the pilot position ``qp``. A block takes the frame copy of the
+last record applied at or before it, in its generation, and is pilot-masked
+when that copy is locked. Before the first record of a generation the copy
+is not locked, and with pilots off (``N = pilot_period = 0``) no block is
+pilot-masked. In a pilot-masked block, lane ``k`` is left out (in both
+outputs, and for DP-BPSK in the pair sum) when ``(cnt + k - qp) mod N`` is
+0, 1 or 2. ``cnt`` is the frame position of the block's first lane, the
+count of symbols since the restart block modulo ``N`` that the pilot unit
+uses, kept as a running count (the block index ``n`` wraps at 2^16, so
+``(n*P) mod N`` is not the same). Records are formed whatever ``adapt_en``,
+so the frame copy follows the pilot state ``D`` to ``D + U - 1`` blocks
+behind also while adaptation is off.
+
+The frame copy only selects the lanes left out of the statistic. The pilot
+unit runs on its own state (pilots, frame lock and slips), so a lock, a loss
+of lock or a slip correction acts on the output from the lane in which it
+happens.
 
 DP-BPSK squares the sum of both outputs' ``v`` at the same ``k``::
 
@@ -513,7 +585,7 @@ from the restart block on. ``A`` is zero before the restart block.
 The angle ``a_b`` of ``M_b`` is
 found by the vectoring CORDIC below, and is 0 when both components of
 ``M_b`` are 0. The frequency ``f_b`` (16-bit turns per symbol) is taken from
-the angle as the table above gives, or is zero when ``foe_en`` is clear.
+the angle as the table above gives, whatever ``foe_en``.
 
 CORDIC, on 23-bit signed ``X = M.re``, ``Y = M.im`` and 16-bit angle ``a``:
 
@@ -523,11 +595,24 @@ CORDIC, on 23-bit signed ``X = M.re``, ``Y = M.im`` and 16-bit angle ``a``:
   ``a = a - atan_t[i]``, all modulo 2^16 for ``a``.
 - ``atan_t`` = 8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1.
 
-``a`` is read as signed. The phase accumulator ``Phi`` (16 bits, zero for the
-restart block) gives symbol ``k`` of block ``b`` the phase
-``phi[k] = Phi + (k+1)*f_b`` and then advances by ``P*f_b``. The FOE output is
-``z_o[k] = derot(y_o[k], idx(phi[k]))``. Block ``b`` is derotated with the
-estimate that includes block ``b`` itself.
+``a`` is read as signed.
+
+The estimate reaches the derotation in the records. The record of a block
+``n`` that ends a period carries ``f_n`` and applies at block ``n + D``
+(tap updates). The applied frequency ``F_b`` of block ``b`` is the ``freq``
+of the last record applied at or before it in its generation, and 0 for the
+restart block and every block before the generation's first record. Block
+``b`` is derotated by ``g_b = F_b`` when its ``foe_en`` is set and by
+``g_b = 0`` when it is clear. The phase accumulator ``Phi`` (16 bits, zero
+for the restart block) gives symbol ``k`` of block ``b`` the phase
+``phi[k] = Phi + (k+1)*g_b`` and then advances by ``P*g_b``, both modulo
+2^16. The FOE output is ``z_o[k] = derot(y_o[k], idx(phi[k]))``.
+
+The statistic is taken from the FFE output before derotation, so ``f_b``
+does not depend on the frequency applied. A block with ``foe_en`` clear
+has a zero ramp: it is rotated by the held ``Phi``, which does not advance.
+When a commit sets ``foe_en``, the first block issued with it is derotated
+by the ``F`` already applied, from that held ``Phi``.
 
 Blind phase search
 ~~~~~~~~~~~~~~~~~~
@@ -930,12 +1015,12 @@ Global registers
      - BUILD1
      - RO
      - build
-     - [3:0] EGRESS_DEPTH, [7:4] INGRESS_DEPTH, [11:8] PENDING, [15:12] R,
+     - [3:0] EGRESS_DEPTH, [7:4] INGRESS_DEPTH, [11:8] PENDING, [15:12] M,
        [19:16] S, [23:20] formats implemented (bit per format code)
    * - 0x00C
      - LATENCY
      - RO
-     - build
+     - 42
      - [7:0] egress ownership delay ``L`` in cycles
    * - 0x010
      - ROUND
@@ -1081,7 +1166,7 @@ under their masks.
 
 Legal values for a commit: any format, ``groups`` up to
 8, ``pilot_period`` 0 or 40 to 256, ``upd_log2`` up to 6, and
-``2^upd_log2 * PENDING >= 12*groups``. The reset values give a QPSK context
+``2^upd_log2 * PENDING >= 6*groups``. The reset values give a QPSK context
 without groups.
 
 Concurrent requests
@@ -1106,8 +1191,8 @@ Concurrent requests
      - The shadow value at the sample point is committed.
    * - A second commit request while one is pending
      - No effect. One commit is applied.
-   * - Due update and newly formed update of one context in one cycle
-     - Both take effect. The due update is applied to the block being issued
+   * - Due record and newly formed record of one context in one cycle
+     - Both take effect. The due record is applied to the block being issued
        and the new one waits for its own target.
    * - Demapper write and egress read on a full queue
      - The finished block is dropped, judged on the occupancy at the start of
