@@ -23,7 +23,7 @@ package pf_pkg;
   localparam int unsigned EGRESS_DEPTH = 4;  // blocks per context
   localparam int unsigned INGRESS_DEPTH = 4;  // blocks per context
   localparam int unsigned PENDING = 8;  // tap updates in flight per context
-  localparam int unsigned UPDATE_ROUNDS = 3;  // R in D = 4*R*groups
+  localparam int unsigned UPDATE_PERIODS = 6;  // M in D = M*groups, 8-cycle periods
   localparam int unsigned ADAPT_SYMS = 4;  // S, adapted symbols per polarization per block
   localparam int unsigned SUB_SYMS = 8;  // BPS sub-block
   localparam logic [3:0] FORMATS_BUILT = 4'b1111;  // bit per pf_format_e value
@@ -110,7 +110,7 @@ package pf_pkg;
   localparam int unsigned LEVEL_W = 11;
   localparam int unsigned ALPHA_W = 4;
   localparam int unsigned SCALE_W = 8;
-  localparam int unsigned DELAY_W = 7;  // update delay D in blocks, at most 96
+  localparam int unsigned DELAY_W = 7;  // update delay D in blocks, at most 8*UPDATE_PERIODS
 
   typedef enum logic [1:0] {
     FMT_BPSK  = 2'd0,
@@ -194,8 +194,9 @@ package pf_pkg;
     logic [PERIOD_W-1:0] qp;
   } pf_frame_t;
 
-  // Tap update from the adaptation engine to the context store
+  // Record of a period end from the adaptation engine to the context store
   typedef struct packed {
+    phase_t freq;  // frequency estimate after the block, turns per symbol
     pf_frame_t frame;
     logic valid;
     logic [CTX_W-1:0] ctx;
@@ -227,7 +228,7 @@ package pf_pkg;
   localparam int unsigned LAT_INGRESS = 2;  // pop request to block data
   localparam int unsigned LAT_STORE = 4;  // issue to FFE input
   localparam int unsigned LAT_FFE = 6;
-  localparam int unsigned LAT_FOE = 31;
+  localparam int unsigned LAT_FOE = 6;
   localparam int unsigned LAT_BPS = 16;
   localparam int unsigned LAT_PILOT = 4;
   localparam int unsigned LAT_DEMAP = 5;
@@ -238,7 +239,9 @@ package pf_pkg;
   localparam int unsigned AT_DEMAP = AT_PILOT + LAT_PILOT;
   localparam int unsigned AT_EGRESS = AT_DEMAP + LAT_DEMAP;  // queue write cycle
   localparam int unsigned EGRESS_OWN_DELAY = AT_EGRESS + 1;  // L
-  localparam int unsigned UPDATE_DEADLINE = 92;  // latest update write after t0
+  localparam int unsigned AT_RECORD = AT_PILOT + LAT_PILOT;  // pilot state and estimate at pf_adapt
+  localparam int unsigned LAT_FOE_EST = AT_RECORD - AT_FOE;  // FFE output to frequency estimate
+  localparam int unsigned UPDATE_DEADLINE = 8 * UPDATE_PERIODS;  // latest record write after t0
   localparam int unsigned ROTATE_LAT = 4;  // pf_rotate
 
   // Active configuration of one context, snapshot carried by every block
@@ -260,7 +263,7 @@ package pf_pkg;
     logic [LEVEL_W-1:0] sym_level;
     logic [ALPHA_W-1:0] foe_alpha;
     logic foe_en;
-    logic [DELAY_W-1:0] delay;  // D = 12 * groups
+    logic [DELAY_W-1:0] delay;  // D = UPDATE_PERIODS * groups
   } pf_cfg_t;
 
   typedef struct packed {
@@ -270,8 +273,9 @@ package pf_pkg;
     logic [EPOCH_W-1:0] epoch;
     logic [GEN_W-1:0] gen;
     logic restart;
-    pf_frame_t frame;  // from the last applied update, set by the context store
-    logic [PERIOD_W-1:0] frame_pos;  // (n * P) mod pilot_period, set by the context store
+    pf_frame_t frame;  // from the last applied record, set by the context store
+    phase_t freq;  // applied frequency from the last applied record, set by the context store
+    logic [PERIOD_W-1:0] frame_pos;  // symbols since restart mod pilot_period, set by the store
     pf_cfg_t cfg;
   } pf_desc_t;
 
@@ -329,7 +333,7 @@ package pf_pkg;
 
   // ARITHMETIC HELPERS
   function automatic int unsigned update_delay(input logic [SHARE_W-1:0] groups);
-    return 4 * UPDATE_ROUNDS * int'(groups);
+    return UPDATE_PERIODS * int'(groups);
   endfunction
 
 endpackage

@@ -466,7 +466,7 @@ module pf_regs
           8'd0,
           4'(FORMATS_BUILT),
           4'(ADAPT_SYMS),
-          4'(UPDATE_ROUNDS),
+          4'(UPDATE_PERIODS),
           4'(PENDING),
           4'(INGRESS_DEPTH),
           4'(EGRESS_DEPTH)
@@ -513,6 +513,9 @@ module pf_regs
   `PF_STATIC_ASSERT(g_cfg1_fit, UPD_LOG2_W == 3 && MU_W == 5 && CMA_PERIODS_W == 12, "CFG1 layout")
   `PF_STATIC_ASSERT(g_cfg2_fit, RADIUS_W == 16 && LEVEL_W == 11, "CFG2 layout")
   `PF_STATIC_ASSERT(g_cfg3_fit, ALPHA_W == 4 && DELAY_W == 7, "CFG3 and LIVE layout")
+  `PF_STATIC_ASSERT(g_build1_fit, UPDATE_PERIODS < 16 && PENDING < 16,
+                    "BUILD1 M and PENDING fields")
+  `PF_STATIC_ASSERT(g_latency_fit, EGRESS_OWN_DELAY < 256, "LATENCY field is 8 bits")
 
   `PF_ASSERT(apb_setup_first_a, access |-> $past(setup))
   `PF_ASSERT(apb_stable_a, access |-> ($stable(paddr_i) && $stable(pwrite_i)))

@@ -63,6 +63,8 @@ module pf_sched
                     "update delay of a full share fits its field")
   `PF_STATIC_ASSERT(g_keep_span, AT_EGRESS < (KEEP_SPAN - 1) * ROUND_SLOTS,
                     "a block in flight spans fewer generations than keep_gen trails")
+  `PF_STATIC_ASSERT(g_delay_legal, (PENDING << UPD_LOG2_MAX) >= update_delay(SHARE_W'(GROUPS)),
+                    "a full share has a legal update period")
 
   // CALENDAR
   logic [SLOT_W-1:0] slot_q;
@@ -486,8 +488,8 @@ module pf_sched
 
         // Restarting commits drag keep_gen_q along once it trails by
         // KEEP_SPAN - 1, so the egress window never wraps. A block reaches
-        // egress within three round starts of its issue, so it is at most
-        // three generations old and never older than the moved value.
+        // egress at most KEEP_SPAN - 1 round starts after its issue (two with
+        // this pipeline), so it is never older than the moved value.
         if (reset_pending_q[c]) begin
           keep_gen_d[c]   = gen_q[c] + 1'b1;
           soft_reset_d[c] = 1'b1;
@@ -584,6 +586,7 @@ module pf_sched
     issue_o.gen       = gen_q[cur_owner];
     issue_o.restart   = restart_q[cur_owner];
     issue_o.frame     = '0;  // filled in by the context store
+    issue_o.freq      = '0;
     issue_o.frame_pos = '0;
     issue_o.cfg       = cfg_q[cur_owner];
   end

@@ -33,8 +33,8 @@
 #define PF_BUILD1_INGRESS_DEPTH_MASK    0x000000F0u
 #define PF_BUILD1_PENDING_SHIFT         8
 #define PF_BUILD1_PENDING_MASK          0x00000F00u
-#define PF_BUILD1_R_SHIFT               12
-#define PF_BUILD1_R_MASK                0x0000F000u
+#define PF_BUILD1_M_SHIFT               12  /* update delay in 8-cycle periods */
+#define PF_BUILD1_M_MASK                0x0000F000u
 #define PF_BUILD1_S_SHIFT               16
 #define PF_BUILD1_S_MASK                0x000F0000u
 #define PF_BUILD1_FORMATS_SHIFT         20
@@ -160,7 +160,7 @@
 #define PF_LIVE_EPOCH_MASK              0x0000FF00u
 #define PF_LIVE_GEN_SHIFT               16
 #define PF_LIVE_GEN_MASK                0x000F0000u
-#define PF_LIVE_DELAY_SHIFT             24
+#define PF_LIVE_DELAY_SHIFT             24  /* D = M * groups blocks, at most 48 */
 #define PF_LIVE_DELAY_MASK              0x7F000000u
 
 #define PF_FIELD_GET(reg, name)         (((reg) & name##_MASK) >> name##_SHIFT)

@@ -5,22 +5,24 @@
 module pf_sched_checks
   import pf_pkg::*;
 (
-    input logic                                clk_i,
-    input logic                                rst_ni,
-    input logic     [CONTEXTS-1:0][       2:0] level_i,
-    input logic     [CONTEXTS-1:0]             accept_o,
-    input logic     [CONTEXTS-1:0]             flush_o,
-    input logic                                pop_o,
-    input logic     [   CTX_W-1:0]             pop_ctx_o,
-    input pf_desc_t                            issue_o,
-    input pf_cfg_t  [CONTEXTS-1:0]             active_cfg_o,
-    input logic     [CONTEXTS-1:0]             commit_pending_o,
-    input logic     [CONTEXTS-1:0]             draining_o,
-    input logic     [  SLOT_W-1:0]             slot_o,
-    input logic     [  GROUPS-1:0][       3:0] group_owner_o,
-    input logic     [  GROUPS-1:0]             group_held_o,
-    input logic     [  GROUPS-1:0]             group_draining_o,
-    input logic     [CONTEXTS-1:0]             commit_reject_o
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input pf_ctx_req_t [CONTEXTS-1:0]      req_i,
+    input logic        [CONTEXTS-1:0]      commit_ack_o,
+    input logic        [CONTEXTS-1:0][2:0] level_i,
+    input logic        [CONTEXTS-1:0]      accept_o,
+    input logic        [CONTEXTS-1:0]      flush_o,
+    input logic                            pop_o,
+    input logic        [   CTX_W-1:0]      pop_ctx_o,
+    input pf_desc_t                        issue_o,
+    input pf_cfg_t     [CONTEXTS-1:0]      active_cfg_o,
+    input logic        [CONTEXTS-1:0]      commit_pending_o,
+    input logic        [CONTEXTS-1:0]      draining_o,
+    input logic        [  SLOT_W-1:0]      slot_o,
+    input logic        [  GROUPS-1:0][3:0] group_owner_o,
+    input logic        [  GROUPS-1:0]      group_held_o,
+    input logic        [  GROUPS-1:0]      group_draining_o,
+    input logic        [CONTEXTS-1:0]      commit_reject_o
 );
 
   // GROUPS PER CONTEXT
@@ -40,8 +42,20 @@ module pf_sched_checks
 
   assign cur_group = slot_o[GROUP_W-1:0];
 
+  // SHARE OF THE SAMPLED COMMIT
+  logic [CONTEXTS-1:0][SHARE_W-1:0] want_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (commit_ack_o[c]) begin
+        want_q[c] <= req_i[c].shadow.groups;
+      end
+    end
+  end
+
   logic unused;
-  assign unused = ^{issue_o.seq, issue_o.epoch, issue_o.gen, issue_o.restart, issue_o.cfg};
+  assign unused = ^{issue_o.seq, issue_o.epoch, issue_o.gen, issue_o.restart, issue_o.frame,
+                    issue_o.freq, issue_o.frame_pos, issue_o.cfg, req_i};
 
   // ISSUE
   `PF_ASSERT(sched_issue_one_a, (issue_o.valid == pop_o) && (!pop_o || (issue_o.ctx == pop_ctx_o)))
@@ -70,6 +84,12 @@ module pf_sched_checks
     `PF_ASSERT(sched_groups_kept_a,
                ((own[c] != $past(own[c])) && !($past(draining_o[c]) && !draining_o[c])) |->
                (((own[c] & $past(own[c])) == own[c]) || ((own[c] & $past(own[c])) == $past(own[c]))))
+
+    // A commit of the share in force keeps the groups, unless a drain ends with it
+    `PF_ASSERT(sched_share_kept_a,
+               ((slot_o == '0) && $past(commit_pending_o[c]) &&
+                (want_q[c] == $past(active_cfg_o[c].groups)) &&
+                !($past(draining_o[c]) && !draining_o[c])) |-> (own[c] == $past(own[c])))
 
     for (genvar d = c + 1; d < CONTEXTS; d++) begin : g_pair
       `PF_ASSERT(sched_disjoint_a, (own[c] & own[d]) == '0)

@@ -163,6 +163,21 @@ module pf_sched_formal
     draining_q       <= draining;
   end
 
+  // SHARE OF THE SAMPLED COMMIT
+  logic [CONTEXTS-1:0][SHARE_W-1:0] want_q;
+  logic [CONTEXTS-1:0][SHARE_W-1:0] share_q;  // share in force a cycle ago
+  logic [CONTEXTS-1:0][  GEN_W-1:0] gen_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (commit_ack[c]) begin
+        want_q[c] <= groups_i[c];
+      end
+      share_q[c] <= active_cfg[c].groups;
+      gen_q[c]   <= gen[c];
+    end
+  end
+
   // SERVICE WAIT
   // Counts the cycles in which a context holds groups and a block but is not
   // served. The run cannot be broken by the level alone, because only a pop or
@@ -202,9 +217,11 @@ module pf_sched_formal
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_ctx
     logic commit_applied;
     logic drain_released;
+    logic same_share;
 
     assign commit_applied = commit_pending_q[c] && !commit_reject[c];
     assign drain_released = draining_q[c] && !draining[c];
+    assign same_share     = (slot == '0) && commit_pending_q[c] && (want_q[c] == share_q[c]);
 
     always_ff @(posedge clk_i) begin
       if (rst_ni) begin
@@ -223,6 +240,13 @@ module pf_sched_formal
         // ends at the round start of a new commit frees the old groups first.
         groups_kept: assert (drain_released || ((own[c] & own_q[c]) == own[c]) ||
                              ((own[c] & own_q[c]) == own_q[c]));
+        // A commit of the share in force keeps the groups, restarting or not,
+        // unless the context's drain ends at the same round start
+        share_kept: assert (!same_share || drain_released || (own[c] == own_q[c]));
+
+        // A restarting commit of a held share while another context's groups move
+        cover_same_share: cover (same_share && !commit_reject[c] && (gen[c] != gen_q[c]) &&
+                                 (own[c] != '0) && (own != own_q));
       end
     end
 
@@ -246,7 +270,7 @@ module pf_sched_formal
   end
 
   logic unused;
-  assign unused = ^{commit_ack, reset_ack, owner_valid, owner_ctx, epoch, gen, reset_pending, round,
-                    underrun, issue.seq, issue.epoch, issue.gen, issue.restart, issue.cfg};
+  assign unused = ^{reset_ack, owner_valid, owner_ctx, epoch, reset_pending, round, underrun,
+                    issue.seq, issue.epoch, issue.gen, issue.restart, issue.cfg};
 
 endmodule
