@@ -1,4 +1,4 @@
-// Per-context taps, pending tap updates and FFE tails ahead of the FFE.
+// Per-context taps, pending records and FFE tails ahead of the FFE.
 
 `include "pf_assert.svh"
 
@@ -18,7 +18,7 @@ module pf_ctx_store
   localparam int unsigned PtrW = $clog2(PENDING);
   localparam int unsigned PendDepth = CONTEXTS * PENDING;
   localparam int unsigned PendAw = $clog2(PendDepth);
-  localparam int unsigned DeltaW = $bits(tap_store_t);
+  localparam int unsigned Spacing = GROUPS * UPDATE_PERIODS;  // block n to n + D
   localparam int unsigned BodyW = $bits(pf_desc_t) - 1;
   localparam logic signed [TAP_STORE_W-1:0] TapOne = TAP_STORE_W'(1) << (TAP_ONE_SHIFT + TAP_GUARD);
   localparam logic signed [TAP_STORE_W-1:0] TapMax = {1'b0, {(TAP_STORE_W - 1) {1'b1}}};
@@ -28,13 +28,20 @@ module pf_ctx_store
   typedef logic [BodyW-1:0] body_t;  // descriptor without its valid bit
   typedef logic [PERIOD_W-1:0] position_t;
 
+  typedef struct packed {
+    phase_t     freq;
+    tap_store_t delta;
+  } entry_t;  // pending RAM word
+
   `PF_STATIC_ASSERT(g_pending_pow2, (1 << PtrW) == PENDING, "PENDING must be a power of two")
   `PF_STATIC_ASSERT(g_pend_aw, PendAw == CTX_W + PtrW, "pending address is {ctx, slot}")
   `PF_STATIC_ASSERT(g_tail_fits, TAIL <= SAMPLES, "tail longer than a block")
   `PF_STATIC_ASSERT(g_latency, LAT_STORE == 4 && LAT_INGRESS == 2, "stage plan assumes 4 and 2")
   `PF_STATIC_ASSERT(g_position_step, P < PERIOD_MIN, "frame position wraps once per block")
-  `PF_STATIC_ASSERT(g_update_margin, UPDATE_DEADLINE + 1 < ROUND_SLOTS * UPDATE_ROUNDS + 1,
-                    "registered update pushed after its target copies the tags")
+  `PF_STATIC_ASSERT(g_update_margin, UPDATE_DEADLINE <= Spacing,
+                    "record written after its target's issue cycle")
+  `PF_STATIC_ASSERT(g_spacing, ROUND_SLOTS % GROUPS == 0,
+                    "a group's slots repeat every GROUPS cycles")
 
   function automatic ctap_t sat_add(input ctap_t base, input ctap_t delta);
     logic signed [TAP_STORE_W:0] sum_re;
@@ -56,19 +63,24 @@ module pf_ctx_store
   endfunction
 
   // UPDATE REGISTER
-  // Updates are registered before the push to keep the adaptation unit's
-  // output off the pending-tag decode. An update is written by t0 + 92 and its
-  // target issues at t0 + 96 at the earliest, so the push at t0 + 93 still
-  // lands before the target copies the tags at t0 + 97.
+  // Records are registered before the push to keep the adaptation unit's
+  // output off the pending-tag decode. A record may arrive in the cycle its
+  // target is issued, so its push lands in the cycle the target copies the
+  // tags and is forwarded into that copy.
   logic       upd_valid_q;
   pf_update_t upd_body_q;
   pf_update_t upd;
+  logic       upd_issue_same_q;  // registered record has the context of the block in the tag stage
+  logic       update_take;
+  ptr_t       update_slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      upd_valid_q <= 1'b0;
+      upd_valid_q      <= 1'b0;
+      upd_issue_same_q <= 1'b0;
     end else begin
-      upd_valid_q <= update_i.valid;
+      upd_valid_q      <= update_i.valid;
+      upd_issue_same_q <= update_i.valid && issue_i.valid && (update_i.ctx == issue_i.ctx);
     end
   end
 
@@ -83,7 +95,8 @@ module pf_ctx_store
 
   // TAG STAGE (t0 + 1)
   // The pending tags of the block's context are copied out here. The pop is
-  // decided one stage later, from this copy.
+  // decided one stage later, from this copy and the record pushed in this
+  // cycle for the same context.
   logic tag_valid_q;
   body_t tag_body_q;
   logic [CONTEXTS-1:0] tag_sel_q;  // context, one-hot
@@ -106,6 +119,8 @@ module pf_ctx_store
   logic [PENDING-1:0][GEN_W-1:0] snap_gen;
   pf_frame_t [PENDING-1:0] snap_frame;
   ptr_t snap_rd_ptr;
+  logic tag_push;  // record pushed now for the block's context
+  logic [PENDING-1:0] snap_push;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -125,7 +140,7 @@ module pf_ctx_store
   assign tag = pf_desc_t'({tag_valid_q, tag_body_q});
 
   logic unused_tag;
-  assign unused_tag = ^{tag.epoch, tag.restart, tag.gen, tag.frame, tag.frame_pos, tag.cfg};
+  assign unused_tag = ^{tag.epoch, tag.restart, tag.gen, tag.frame, tag.frame_pos, tag.freq, tag.cfg};
 
   always_comb begin
     snap_valid  = '0;
@@ -142,18 +157,30 @@ module pf_ctx_store
         snap_rd_ptr |= rd_ptr_q[c];
       end
     end
+
+    // Forwarded push
+    snap_push = '0;
+    if (tag_push) begin
+      snap_push[update_slot]   = 1'b1;
+      snap_target[update_slot] = upd.target;
+      snap_gen[update_slot]    = upd.gen;
+      snap_frame[update_slot]  = upd.frame;
+    end
   end
 
   // CHECK STAGE (t0 + 2)
   // The head entry is checked against the block and popped here. The copy
   // was taken a cycle ago, so the pop or flush of the block just ahead of
-  // this one, if it has the same context, is forwarded into it. Pushes since
-  // the copy target later blocks and cannot match.
+  // this one, if it has the same context, is forwarded into it. The push
+  // forwarded at the copy is kept apart, because it may reuse a slot that
+  // the block ahead popped. Pushes since the copy target later blocks and
+  // cannot match.
   logic                                check_valid_q;
   body_t                               check_body_q;
   logic      [CONTEXTS-1:0]            check_sel_q;
   pf_desc_t                            check;
   logic      [ PENDING-1:0]            snap_valid_q;
+  logic      [ PENDING-1:0]            snap_push_q;
   logic      [ PENDING-1:0][SEQ_W-1:0] snap_target_q;
   logic      [ PENDING-1:0][GEN_W-1:0] snap_gen_q;
   pf_frame_t [ PENDING-1:0]            snap_frame_q;
@@ -176,8 +203,6 @@ module pf_ctx_store
   logic                                check_apply;
   logic                                check_same_upd;
   logic      [   GEN_W-1:0]            update_gen;
-  logic                                update_take;
-  ptr_t                                update_slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -203,6 +228,7 @@ module pf_ctx_store
     check_body_q  <= tag_body_q;
     check_sel_q   <= tag_sel_q;
     snap_valid_q  <= snap_valid;
+    snap_push_q   <= snap_push;
     snap_target_q <= snap_target;
     snap_gen_q    <= snap_gen;
     snap_frame_q  <= snap_frame;
@@ -212,11 +238,12 @@ module pf_ctx_store
   assign check = pf_desc_t'({check_valid_q, check_body_q});
 
   logic unused_check;
-  assign unused_check = ^{check.epoch, check.frame, check.frame_pos};
+  assign unused_check = ^{check.epoch, check.frame, check.frame_pos, check.freq};
 
   // Forwarding from the block one cycle ahead
   assign head = ahead_same_q ? last_rd_ptr_q : snap_rd_ptr_q;
-  assign head_valid_vec = ahead_same_q ? (snap_valid_q & ~last_clear_q) : snap_valid_q;
+  assign head_valid_vec = (ahead_same_q ? (snap_valid_q & ~last_clear_q) : snap_valid_q) |
+      snap_push_q;
   assign head_valid = head_valid_vec[head];
   assign head_target = snap_target_q[head];
   assign head_gen = snap_gen_q[head];
@@ -260,6 +287,7 @@ module pf_ctx_store
   assign update_gen     = check_same_upd ? check.gen : ctx_gen_q[upd.ctx];
   assign update_take    = upd.valid && (upd.gen == update_gen);
   assign update_slot    = wr_ptr_q[upd.ctx];
+  assign tag_push       = update_take && upd_issue_same_q;
 
   always_comb begin
     pend_valid_d = pend_valid_q;
@@ -305,26 +333,33 @@ module pf_ctx_store
     end
   end
 
-  // PENDING DELTAS
-  tap_store_t pend_rdata;
+  // PENDING DELTAS AND FREQUENCIES
+  // The frequency rides in the RAM word beside the delta. Only the merge
+  // stage needs it, so flops and a snapshot mux for it would buy nothing.
+  // A read that meets a write to its own address returns the old word, which
+  // is the entry being popped, the only way the two can meet.
+  entry_t pend_wdata;
+  entry_t pend_rdata;
+
+  assign pend_wdata = '{freq: upd.freq, delta: upd.delta};
 
   pf_ram_1r1w #(
-      .WIDTH(DeltaW),
+      .WIDTH($bits(entry_t)),
       .DEPTH(PendDepth)
   ) u_pending (
       .clk_i  (clk_i),
       .we_i   (update_take),
       .waddr_i({upd.ctx, update_slot}),
-      .wdata_i(upd.delta),
+      .wdata_i(pend_wdata),
       .re_i   (check_apply),
       .raddr_i({check.ctx, head}),
       .rdata_o(pend_rdata)
   );
 
-  // TAP, TAIL AND FRAME READ
-  // Taps, tail and frame state are read here and written back at the merge
-  // stage, so the merge result of a block of the same context one cycle ahead
-  // is forwarded.
+  // TAP, TAIL, FRAME AND FREQUENCY READ
+  // Per-context state is read here and written back at the merge stage, so
+  // the merge result of a block of the same context one cycle ahead is
+  // forwarded.
   logic                      merge_valid_q;
   body_t                     merge_body_q;
   logic       [CONTEXTS-1:0] merge_sel_q;
@@ -333,6 +368,7 @@ module pf_ctx_store
   tap_store_t                taps_base_q;
   tail_t                     tail_base_q;
   pf_frame_t                 frame_base_q;
+  phase_t                    freq_base_q;
   position_t                 position_base_q;
   pf_frame_t                 frame_apply_q;  // state carried by the applied update
   in_block_t                 block_q;
@@ -355,22 +391,29 @@ module pf_ctx_store
   pf_frame_t                 frame_next;
   position_t                 position_next;
 
+  phase_t     [CONTEXTS-1:0] freq_q;  // applied frequency
+  phase_t                    freq_read;
+  phase_t                    freq_base;
+  phase_t                    freq_next;
+
   always_comb begin
     taps_read     = '0;
     tail_read     = '0;
     frame_read    = '0;
     position_read = '0;
+    freq_read     = '0;
     for (int c = 0; c < CONTEXTS; c++) begin
       if (check_sel_q[c]) begin
         taps_read |= taps_q[c];
         tail_read |= tail_q[c];
         frame_read |= frame_q[c];
         position_read |= position_q[c];
+        freq_read |= freq_q[c];
       end
     end
   end
 
-  // Initial taps, zero tail and no frame lock for the restart block
+  // Initial taps, zero tail, zero frequency and no frame lock for the restart block
   always_comb begin
     if (check.restart) begin
       taps_base = '0;
@@ -380,16 +423,19 @@ module pf_ctx_store
       tail_base     = '0;
       frame_base    = '0;
       position_base = '0;
+      freq_base     = '0;
     end else if (ahead_same_q) begin
       taps_base     = taps_next;
       tail_base     = tail_next;
       frame_base    = frame_next;
       position_base = position_next;
+      freq_base     = freq_next;
     end else begin
       taps_base     = taps_read;
       tail_base     = tail_read;
       frame_base    = frame_read;
       position_base = position_read;
+      freq_base     = freq_read;
     end
   end
 
@@ -413,6 +459,7 @@ module pf_ctx_store
     taps_base_q     <= taps_base;
     tail_base_q     <= tail_base;
     frame_base_q    <= frame_base;
+    freq_base_q     <= freq_base;
     position_base_q <= position_base;
     frame_apply_q   <= head_frame;
     block_q         <= block_i;
@@ -423,9 +470,9 @@ module pf_ctx_store
   // Fields that only pass through
   logic unused_merge;
   assign unused_merge = ^{merge.ctx, merge.seq, merge.epoch, merge.gen, merge.restart, merge.cfg,
-                          merge.frame, merge.frame_pos};
+                          merge.frame, merge.frame_pos, merge.freq};
 
-  assign delta = merge_apply_q ? pend_rdata : '0;
+  assign delta = merge_apply_q ? pend_rdata.delta : '0;
 
   always_comb begin
     for (int o = 0; o < POLS; o++) begin
@@ -439,14 +486,15 @@ module pf_ctx_store
     end
   end
 
-  // Frame state and position
-  // The block that applies an update takes the state it carries. The
-  // position steps by P with one subtract, because P is below every legal
-  // pilot period.
+  // Frame state, frequency and position
+  // The block that applies a record takes the state and frequency it
+  // carries. The position steps by P with one subtract, because P is below
+  // every legal pilot period.
   logic [PERIOD_W:0] position_sum;
 
   always_comb begin
     frame_next   = merge_apply_q ? frame_apply_q : frame_base_q;
+    freq_next    = merge_apply_q ? pend_rdata.freq : freq_base_q;
     position_sum = {1'b0, position_base_q} + (PERIOD_W + 1)'(P);
     if (merge.cfg.pilot_period == '0) begin
       position_next = '0;
@@ -461,11 +509,13 @@ module pf_ctx_store
     if (!rst_ni) begin
       frame_q    <= '0;
       position_q <= '0;
+      freq_q     <= '0;
     end else begin
       for (int c = 0; c < CONTEXTS; c++) begin
         if (merge.valid && merge_sel_q[c]) begin
           frame_q[c]    <= frame_next;
           position_q[c] <= position_next;
+          freq_q[c]     <= freq_next;
         end
       end
     end
@@ -507,6 +557,7 @@ module pf_ctx_store
   always_comb begin
     merge_out           = merge;
     merge_out.frame     = frame_next;
+    merge_out.freq      = freq_next;
     merge_out.frame_pos = position_base_q;
   end
 
@@ -530,7 +581,7 @@ module pf_ctx_store
   `PF_ASSERT_KNOWN_IF(issue_known_a, {issue_i.ctx, issue_i.seq, issue_i.gen, issue_i.restart},
                       issue_i.valid)
   `PF_ASSERT_KNOWN_IF(update_known_a, {update_i.ctx, update_i.gen, update_i.target}, update_i.valid)
-  `PF_ASSERT_KNOWN_IF(update_frame_known_a, update_i.frame, update_i.valid)
+  `PF_ASSERT_KNOWN_IF(update_frame_known_a, {update_i.frame, update_i.freq}, update_i.valid)
   `PF_ASSERT(issue_ctx_range_a, issue_i.valid |-> 32'(issue_i.ctx) < CONTEXTS)
   `PF_ASSERT(update_ctx_range_a, update_i.valid |-> 32'(update_i.ctx) < CONTEXTS)
   `PF_ASSERT_KNOWN_IF(block_known_a, block_i, check_valid_q)
@@ -542,6 +593,9 @@ module pf_ctx_store
       update_take && pend_valid_q[upd.ctx][update_slot] && !(check_same_upd && check_clear[update_slot]))
   `PF_ASSERT_NEVER(pend_stale_gen_a,
                    check.valid && !check.restart && head_valid && head_gen != check.gen)
+  // The entry read is already in the RAM, so a write to its slot in the same
+  // cycle can only be the push that refills it after this pop
+  `PF_ASSERT(pend_read_written_a, check_apply |-> pend_valid_q[check.ctx][head])
 
 `ifndef PF_ASSERT_OFF
   // A forwarded frame state or position is the one the block ahead wrote back
@@ -563,6 +617,8 @@ module pf_ctx_store
   `PF_ASSERT(position_forward_a, chk_forwarded_q |-> (position_base_q == position_q[merge.ctx]))
   `PF_ASSERT(position_range_a, merge.valid |-> chk_position_ok)
   `PF_ASSERT(frame_restart_a, (merge.valid && merge.restart) |-> (frame_next == '0))
+  `PF_ASSERT(freq_restart_a, (merge.valid && merge.restart) |-> (freq_next == '0))
+  `PF_ASSERT(freq_forward_a, chk_forwarded_q |-> (freq_base_q == freq_q[merge.ctx]))
 
   // Sequence bookkeeping for the checks only
   logic [CONTEXTS-1:0][SEQ_W-1:0] chk_seq0_q;  // restart block of the generation
@@ -571,17 +627,12 @@ module pf_ctx_store
   logic [CONTEXTS-1:0]            chk_applied_any_q;
   logic [CONTEXTS-1:0][SEQ_W-1:0] chk_written_q;
   logic [CONTEXTS-1:0]            chk_written_any_q;
-  logic [CONTEXTS-1:0][SEQ_W-1:0] chk_adapt_from_q;  // first block of the adapting run
-  logic [CONTEXTS-1:0]            chk_adapt_on_q;
 
   logic [   SEQ_W-1:0]            chk_seq0;
   logic [   SEQ_W-1:0]            chk_index;
   logic [   SEQ_W-1:0]            chk_delay;
   logic [   SEQ_W-1:0]            chk_period_mask;
-  logic [   SEQ_W-1:0]            chk_adapt_from;
-  logic                           chk_adapt_on;  // block m - D onwards adapted
   logic                           chk_due;
-  logic [   SEQ_W-1:0]            chk_seen;
   logic                           chk_late;
   logic                           chk_write_order;
   logic                           chk_apply_order;
@@ -599,17 +650,13 @@ module pf_ctx_store
     chk_index = check.seq - chk_seq0;
     chk_delay = SEQ_W'(check.cfg.delay);
     chk_period_mask = SEQ_W'((32'd1 << check.cfg.upd_log2) - 32'd1);
-    // adapt_en can change without a restart, so an update is only owed when
-    // block m - D already adapted
-    chk_adapt_on = !check.restart && chk_adapt_on_q[check.ctx] && check.cfg.adapt_en;
-    chk_adapt_from = chk_adapt_on ? chk_adapt_from_q[check.ctx] : check.seq;
-    chk_due = check.valid && check.cfg.adapt_en && (chk_index >= chk_delay) &&
-        (SEQ_W'(check.seq - chk_adapt_from) >= chk_delay) &&
+    // Every period end forms a record, adapt_en or not
+    chk_due = check.valid && (chk_index >= chk_delay) &&
         (((chk_index - chk_delay + SEQ_W'(1)) & chk_period_mask) == '0);
 
-    // The block now in the tag stage copied the tags before this write
-    chk_seen = (tag.valid && (tag.ctx == upd.ctx)) ? tag.seq : chk_seen_q[upd.ctx];
-    chk_late = update_take && !seq_after(upd.target, chk_seen);
+    // The block now in the tag stage takes a push by forwarding, so only
+    // blocks already past it are too late
+    chk_late = update_take && !seq_after(upd.target, chk_seen_q[upd.ctx]);
 
     chk_write_order = update_take && chk_written_any_q[upd.ctx] &&
         !(check_same_upd && check.restart) &&
@@ -628,13 +675,9 @@ module pf_ctx_store
       chk_applied_any_q <= '0;
       chk_written_q     <= '0;
       chk_written_any_q <= '0;
-      chk_adapt_from_q  <= '0;
-      chk_adapt_on_q    <= '0;
     end else begin
       if (check.valid) begin
-        chk_seq0_q[check.ctx]       <= chk_seq0;
-        chk_adapt_from_q[check.ctx] <= chk_adapt_from;
-        chk_adapt_on_q[check.ctx]   <= check.cfg.adapt_en;
+        chk_seq0_q[check.ctx] <= chk_seq0;
         if (check.restart) begin
           chk_applied_any_q[check.ctx] <= 1'b0;
           chk_written_any_q[check.ctx] <= 1'b0;

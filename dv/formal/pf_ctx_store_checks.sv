@@ -12,7 +12,6 @@ module pf_ctx_store_checks
     input pf_desc_t                                                  desc_o,
     input taps_t                                                     taps_o,
     // pending tags of the store
-    input pf_desc_t                                                  tag,
     input pf_desc_t                                                  check,
     input pf_update_t                                                upd,
     input logic                                                      update_take,
@@ -48,31 +47,34 @@ module pf_ctx_store_checks
   endfunction
 
   // REFERENCE TAPS
-  // Updates wait in a list per context until a block of their generation
+  // Records wait in a list per context until a block of their generation
   // with their target number is issued, which takes every matching one.
-  // A restart block starts from the initial taps and drops the list, and an
-  // update whose target has passed is dropped without being applied. An
-  // update does not reach a block issued in its own cycle. A block takes the
-  // frame state of the last update applied at or before it, and its frame
-  // position is worked out from its block count.
-  tap_store_t [ CONTEXTS-1:0]                         model_q;
-  logic       [ CONTEXTS-1:0][PENDING-1:0]            wait_valid_q;
-  logic       [ CONTEXTS-1:0][PENDING-1:0][GEN_W-1:0] wait_gen_q;
-  logic       [ CONTEXTS-1:0][PENDING-1:0][SEQ_W-1:0] wait_target_q;
-  tap_store_t [ CONTEXTS-1:0][PENDING-1:0]            wait_delta_q;
-  pf_frame_t  [ CONTEXTS-1:0][PENDING-1:0]            wait_frame_q;
-  pf_frame_t  [ CONTEXTS-1:0]                         model_frame_q;
-  logic       [ CONTEXTS-1:0][     31:0]              model_blocks_q;  // since the restart block
-  logic       [ CONTEXTS-1:0]                         seen_q;
-  logic       [ CONTEXTS-1:0][  SEQ_W-1:0]            last_seq_q;
-  logic       [ CONTEXTS-1:0][  GEN_W-1:0]            last_gen_q;
-  logic       [LAT_STORE-1:0]                         expect_valid_q;
-  tap_store_t [LAT_STORE-1:0]                         expect_q;
-  pf_frame_t  [LAT_STORE-1:0]                         expect_frame_q;
-  logic       [LAT_STORE-1:0][PERIOD_W-1:0]           expect_position_q;
-  logic                                               list_full;
-  logic                                               update_late;
-  logic                                               update_order;
+  // A restart block starts from the initial taps and drops the list, and a
+  // record whose target has passed is dropped without being applied. A
+  // record reaches a block issued in its own cycle. A block takes the frame
+  // state and frequency of the last record applied at or before it, and its
+  // frame position is worked out from its block count.
+  tap_store_t [ CONTEXTS-1:0]                          model_q;
+  logic       [ CONTEXTS-1:0][ PENDING-1:0]            wait_valid_q;
+  logic       [ CONTEXTS-1:0][ PENDING-1:0][GEN_W-1:0] wait_gen_q;
+  logic       [ CONTEXTS-1:0][ PENDING-1:0][SEQ_W-1:0] wait_target_q;
+  tap_store_t [ CONTEXTS-1:0][ PENDING-1:0]            wait_delta_q;
+  pf_frame_t  [ CONTEXTS-1:0][ PENDING-1:0]            wait_frame_q;
+  phase_t     [ CONTEXTS-1:0][ PENDING-1:0]            wait_freq_q;
+  pf_frame_t  [ CONTEXTS-1:0]                          model_frame_q;
+  phase_t     [ CONTEXTS-1:0]                          model_freq_q;
+  logic       [ CONTEXTS-1:0][        31:0]            model_blocks_q;  // since the restart block
+  logic       [ CONTEXTS-1:0]                          seen_q;
+  logic       [ CONTEXTS-1:0][   SEQ_W-1:0]            last_seq_q;
+  logic       [ CONTEXTS-1:0][   GEN_W-1:0]            last_gen_q;
+  logic       [LAT_STORE-1:0]                          expect_valid_q;
+  tap_store_t [LAT_STORE-1:0]                          expect_q;
+  pf_frame_t  [LAT_STORE-1:0]                          expect_frame_q;
+  phase_t     [LAT_STORE-1:0]                          expect_freq_q;
+  logic       [LAT_STORE-1:0][PERIOD_W-1:0]            expect_position_q;
+  logic                                                list_full;
+  logic                                                update_late;
+  logic                                                update_order;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -84,27 +86,41 @@ module pf_ctx_store_checks
     end else begin
       tap_store_t taps;
       pf_frame_t frame;
+      phase_t freq;
       logic [31:0] blocks;
       logic [PERIOD_W-1:0] position;
       logic [CONTEXTS-1:0][PENDING-1:0] valid;
+      logic [CONTEXTS-1:0][PENDING-1:0][GEN_W-1:0] gen;
+      logic [CONTEXTS-1:0][PENDING-1:0][SEQ_W-1:0] target;
+      tap_store_t [CONTEXTS-1:0][PENDING-1:0] delta;
+      pf_frame_t [CONTEXTS-1:0][PENDING-1:0] carried_frame;
+      phase_t [CONTEXTS-1:0][PENDING-1:0] carried_freq;
       int slot;
 
-      valid    = wait_valid_q;
-      slot     = 0;
-      frame    = '0;
-      blocks   = '0;
-      position = '0;
+      valid         = wait_valid_q;
+      gen           = wait_gen_q;
+      target        = wait_target_q;
+      delta         = wait_delta_q;
+      carried_frame = wait_frame_q;
+      carried_freq  = wait_freq_q;
+      slot          = 0;
+      frame         = '0;
+      freq          = '0;
+      blocks        = '0;
+      position      = '0;
 
+      // A record joins the list before the block issued in its cycle looks
       if (update_i.valid) begin
         for (int k = PENDING - 1; k >= 0; k--) begin
           if (!wait_valid_q[update_i.ctx][k]) slot = k;
         end
         if (!list_full) begin
-          valid[update_i.ctx][slot] = 1'b1;
-          wait_gen_q[update_i.ctx][slot]    <= update_i.gen;
-          wait_target_q[update_i.ctx][slot] <= update_i.target;
-          wait_delta_q[update_i.ctx][slot]  <= update_i.delta;
-          wait_frame_q[update_i.ctx][slot]  <= update_i.frame;
+          valid[update_i.ctx][slot]         = 1'b1;
+          gen[update_i.ctx][slot]           = update_i.gen;
+          target[update_i.ctx][slot]        = update_i.target;
+          delta[update_i.ctx][slot]         = update_i.delta;
+          carried_frame[update_i.ctx][slot] = update_i.frame;
+          carried_freq[update_i.ctx][slot]  = update_i.freq;
         end
       end
 
@@ -118,26 +134,26 @@ module pf_ctx_store_checks
         end else begin
           taps   = model_q[issue_i.ctx];
           frame  = model_frame_q[issue_i.ctx];
+          freq   = model_freq_q[issue_i.ctx];
           blocks = model_blocks_q[issue_i.ctx] + 32'd1;
           for (int k = 0; k < PENDING; k++) begin
-            if (wait_valid_q[issue_i.ctx][k] && (wait_gen_q[issue_i.ctx][k] == issue_i.gen) &&
-                (wait_target_q[issue_i.ctx][k] == issue_i.seq)) begin
+            if (valid[issue_i.ctx][k] && (gen[issue_i.ctx][k] == issue_i.gen) &&
+                (target[issue_i.ctx][k] == issue_i.seq)) begin
               for (int o = 0; o < POLS; o++) begin
                 for (int i = 0; i < POLS; i++) begin
                   for (int t = 0; t < TAPS; t++) begin
-                    taps[o][i][t].re =
-                        sat_sum(taps[o][i][t].re, wait_delta_q[issue_i.ctx][k][o][i][t].re);
-                    taps[o][i][t].im =
-                        sat_sum(taps[o][i][t].im, wait_delta_q[issue_i.ctx][k][o][i][t].im);
+                    taps[o][i][t].re = sat_sum(taps[o][i][t].re, delta[issue_i.ctx][k][o][i][t].re);
+                    taps[o][i][t].im = sat_sum(taps[o][i][t].im, delta[issue_i.ctx][k][o][i][t].im);
                   end
                 end
               end
-              frame = wait_frame_q[issue_i.ctx][k];
+              frame = carried_frame[issue_i.ctx][k];
+              freq = carried_freq[issue_i.ctx][k];
               valid[issue_i.ctx][k] = 1'b0;
-            end else if (wait_valid_q[issue_i.ctx][k] &&
-                         ((wait_gen_q[issue_i.ctx][k] != issue_i.gen) ||
+            end else if (valid[issue_i.ctx][k] &&
+                         ((gen[issue_i.ctx][k] != issue_i.gen) ||
                           seq_after(
-                    issue_i.seq, wait_target_q[issue_i.ctx][k]
+                    issue_i.seq, target[issue_i.ctx][k]
                 ))) begin
               valid[issue_i.ctx][k] = 1'b0;
             end
@@ -148,16 +164,23 @@ module pf_ctx_store_checks
         end
         model_q[issue_i.ctx]        <= taps;
         model_frame_q[issue_i.ctx]  <= frame;
+        model_freq_q[issue_i.ctx]   <= freq;
         model_blocks_q[issue_i.ctx] <= blocks;
         seen_q[issue_i.ctx]         <= 1'b1;
         last_seq_q[issue_i.ctx]     <= issue_i.seq;
         last_gen_q[issue_i.ctx]     <= issue_i.gen;
       end
 
+      wait_gen_q        <= gen;
+      wait_target_q     <= target;
+      wait_delta_q      <= delta;
+      wait_frame_q      <= carried_frame;
+      wait_freq_q       <= carried_freq;
       wait_valid_q      <= valid;
       expect_valid_q    <= {expect_valid_q[LAT_STORE-2:0], issue_i.valid};
       expect_q          <= {expect_q[LAT_STORE-2:0], taps};
       expect_frame_q    <= {expect_frame_q[LAT_STORE-2:0], frame};
+      expect_freq_q     <= {expect_freq_q[LAT_STORE-2:0], freq};
       expect_position_q <= {expect_position_q[LAT_STORE-2:0], position};
     end
   end
@@ -165,16 +188,13 @@ module pf_ctx_store_checks
   // The list of a context never holds more than PENDING updates
   assign list_full = update_i.valid && (&wait_valid_q[update_i.ctx]);
 
-  // An update of the generation in issue targets a block not yet issued,
-  // nor issued in the same cycle
-  assign update_late = update_i.valid && (
-      (seen_q[update_i.ctx] && (update_i.gen == last_gen_q[update_i.ctx]) &&
-       !seq_after(
+  // A record of the generation in issue targets a block not yet issued, or
+  // issued in the same cycle
+  assign update_late = update_i.valid && seen_q[update_i.ctx] &&
+      (update_i.gen == last_gen_q[update_i.ctx]) &&
+      !seq_after(
       update_i.target, last_seq_q[update_i.ctx]
-  )) || (issue_i.valid && (issue_i.ctx == update_i.ctx) && (issue_i.gen == update_i.gen) &&
-         !seq_after(
-      update_i.target, issue_i.seq
-  )));
+  );
 
   // Updates of one generation come in target order
   always_comb begin
@@ -212,9 +232,9 @@ module pf_ctx_store_checks
     logic [SEQ_W-1:0] source;
     logic [SEQ_W-1:0] index;
     logic [SEQ_W-1:0] period_mask;
-    source           = update_i.target - SEQ_W'(delay_q[update_i.ctx]);
-    index            = source - restart_seq_q[update_i.ctx];
-    period_mask      = (SEQ_W'(1) << upd_log2_q[update_i.ctx]) - SEQ_W'(1);
+    source = update_i.target - SEQ_W'(delay_q[update_i.ctx]);
+    index = source - restart_seq_q[update_i.ctx];
+    period_mask = (SEQ_W'(1) << upd_log2_q[update_i.ctx]) - SEQ_W'(1);
     update_current   = update_i.valid && seen_q[update_i.ctx] &&
         (update_i.gen == last_gen_q[update_i.ctx]);
     update_target_ok = (((index + SEQ_W'(1)) & period_mask) == '0) &&
@@ -236,25 +256,28 @@ module pf_ctx_store_checks
   end
 
   // DESCRIPTOR
-  // The store fills in the frame state and position and passes every other
-  // field through.
+  // The store fills in the frame state, frequency and position and passes
+  // every other field through.
   pf_desc_t desc_body;
   pf_desc_t issue_body;
 
   always_comb begin
     desc_body            = desc_o;
     desc_body.frame      = '0;
+    desc_body.freq       = '0;
     desc_body.frame_pos  = '0;
     issue_body           = issue_i;
     issue_body.frame     = '0;
+    issue_body.freq      = '0;
     issue_body.frame_pos = '0;
   end
 
   // PENDING RING
   // Each context's entries are one run of the ring from the read pointer to
   // the write pointer, all of the generation last checked, with targets
-  // rising in ring order. A push lands before any block it targets copies
-  // the tags, so it never targets a block in the tag or check stage.
+  // rising in ring order. A push lands no later than the cycle in which the
+  // block it targets copies the tags, so it never targets a block in the
+  // check stage.
   logic [CONTEXTS-1:0] ring_ok;
   logic [CONTEXTS-1:0] gen_ok;
   logic [CONTEXTS-1:0] order_ok;
@@ -283,10 +306,8 @@ module pf_ctx_store_checks
         end
       end
     end
-    margin_ok = !(update_take && tag.valid && (tag.ctx == upd.ctx) && (tag.gen == upd.gen) &&
-                  !seq_after(upd.target, tag.seq)) &&
-        !(update_take && check.valid && (check.ctx == upd.ctx) && (check.gen == upd.gen) &&
-          !seq_after(upd.target, check.seq));
+    margin_ok = !(update_take && check.valid && (check.ctx == upd.ctx) &&
+                  (check.gen == upd.gen) && !seq_after(upd.target, check.seq));
   end
 
   // PROPERTIES
@@ -302,6 +323,8 @@ module pf_ctx_store_checks
   `PF_ASSERT(store_desc_a, desc_o.valid |-> (desc_body == $past(issue_body, LAT_STORE)))
   `PF_ASSERT(store_taps_a, desc_o.valid |-> (taps_o == expect_taps))
   `PF_ASSERT(store_frame_a, desc_o.valid |-> (desc_o.frame == expect_frame_q[LAT_STORE-1]))
-  `PF_ASSERT(store_frame_pos_a, desc_o.valid |-> (desc_o.frame_pos == expect_position_q[LAT_STORE-1]))
+  `PF_ASSERT(store_frame_pos_a,
+             desc_o.valid |-> (desc_o.frame_pos == expect_position_q[LAT_STORE-1]))
+  `PF_ASSERT(store_freq_a, desc_o.valid |-> (desc_o.freq == expect_freq_q[LAT_STORE-1]))
 
 endmodule

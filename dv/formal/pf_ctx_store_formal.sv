@@ -1,4 +1,4 @@
-// Formal harness of the context store: each tap update is applied once, at its target block.
+// Formal harness of the context store: each record is applied once, at its target block.
 
 module pf_ctx_store_formal
   import pf_pkg::*;
@@ -6,32 +6,38 @@ module pf_ctx_store_formal
     parameter int unsigned NUM_W = 4,  // free low bits of sequence numbers and targets
     parameter int unsigned FREE_GEN_W = 2  // free low bits of generations
 ) (
-    input logic                  clk_i,
-    input logic                  rst_ni,
+    input logic                       clk_i,
+    input logic                       rst_ni,
     // issue
-    input logic                  issue_valid_i,
-    input logic [     CTX_W-1:0] issue_ctx_i,
-    input logic [     NUM_W-1:0] issue_seq_i,
-    input logic [FREE_GEN_W-1:0] issue_gen_i,
-    input logic                  issue_restart_i,
-    input logic [   SHARE_W-1:0] issue_groups_i,
-    input logic [UPD_LOG2_W-1:0] issue_upd_log2_i,
-    input logic [  PERIOD_W-1:0] issue_period_i,
+    input logic                       issue_valid_i,
+    input logic      [     CTX_W-1:0] issue_ctx_i,
+    input logic      [     NUM_W-1:0] issue_seq_i,
+    input logic      [FREE_GEN_W-1:0] issue_gen_i,
+    input logic                       issue_restart_i,
+    input logic      [   SHARE_W-1:0] issue_groups_i,
+    input logic      [UPD_LOG2_W-1:0] issue_upd_log2_i,
+    input logic      [  PERIOD_W-1:0] issue_period_i,
     // update
-    input logic                  update_valid_i,
-    input logic [     CTX_W-1:0] update_ctx_i,
-    input logic [FREE_GEN_W-1:0] update_gen_i,
-    input logic [     NUM_W-1:0] update_target_i,
-    input logic                  track_a_i,
-    input logic                  track_b_i,
-    input pf_frame_t             track_frame_i
+    input logic                       update_valid_i,
+    input logic      [     CTX_W-1:0] update_ctx_i,
+    input logic      [FREE_GEN_W-1:0] update_gen_i,
+    input logic      [     NUM_W-1:0] update_target_i,
+    input logic                       track_a_i,
+    input logic                       track_b_i,
+    input pf_frame_t                  track_frame_i,
+    input phase_t                     track_freq_i
 );
 
-  localparam int unsigned MARGIN = 4;  // update write to target issue, in cycles
   localparam int unsigned PTR_W = $clog2(PENDING);
+  localparam int unsigned DeltaW = $bits(tap_store_t);
   localparam logic signed [TAP_STORE_W-1:0] TapUnit = TAP_STORE_W'(1) << TAP_GUARD;
 
   typedef logic [PERIOD_W-1:0] position_t;
+
+  typedef struct packed {
+    phase_t    freq;
+    pf_frame_t frame;
+  } carried_t;  // what a record hands to the blocks from its target on
 
   function automatic logic seq_after(input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b);
     logic [SEQ_W-1:0] diff;
@@ -64,38 +70,40 @@ module pf_ctx_store_formal
   // one multiplier step to the real (A) or imaginary (B) part of tap 0 of
   // the X to X filter. That tap starts at zero, so its value at the output
   // counts how often each tracked update reached the block's taps. Likewise
-  // only the tracked updates carry a frame state other than zero, chosen
-  // freely when they are written.
+  // only the tracked updates carry a frame state and frequency other than
+  // zero, chosen freely when they are written.
   pf_desc_t   issue;
   pf_update_t update;
   logic       take_a;
   logic       take_b;
 
   always_comb begin
-    issue              = '0;
-    issue.valid        = issue_valid_i;
-    issue.ctx          = issue_ctx_i;
-    issue.seq          = SEQ_W'(issue_seq_i);
-    issue.gen          = GEN_W'(issue_gen_i);
-    issue.restart      = issue_restart_i;
-    issue.cfg          = CFG_RESET;
-    issue.cfg.groups   = issue_groups_i;
-    issue.cfg.delay    = DELAY_W'(update_delay(issue_groups_i));
-    issue.cfg.upd_log2 = issue_upd_log2_i;
+    issue                  = '0;
+    issue.valid            = issue_valid_i;
+    issue.ctx              = issue_ctx_i;
+    issue.seq              = SEQ_W'(issue_seq_i);
+    issue.gen              = GEN_W'(issue_gen_i);
+    issue.restart          = issue_restart_i;
+    issue.cfg              = CFG_RESET;
+    issue.cfg.groups       = issue_groups_i;
+    issue.cfg.delay        = DELAY_W'(update_delay(issue_groups_i));
+    issue.cfg.upd_log2     = issue_upd_log2_i;
     issue.cfg.pilot_period = issue_period_i;
 
-    update             = '0;
-    update.valid       = update_valid_i;
-    update.ctx         = update_ctx_i;
-    update.gen         = GEN_W'(update_gen_i);
-    update.target      = SEQ_W'(update_target_i);
+    update                 = '0;
+    update.valid           = update_valid_i;
+    update.ctx             = update_ctx_i;
+    update.gen             = GEN_W'(update_gen_i);
+    update.target          = SEQ_W'(update_target_i);
     if (take_a) begin
       update.delta[0][0][0].re = TapUnit;
       update.frame             = track_frame_i;
+      update.freq              = track_freq_i;
     end
     if (take_b) begin
       update.delta[0][0][0].im = TapUnit;
       update.frame             = track_frame_i;
+      update.freq              = track_freq_i;
     end
   end
 
@@ -132,37 +140,38 @@ module pf_ctx_store_formal
   end
 
   // CONTEXT HISTORY
-  logic [CONTEXTS-1:0]                 seen_q;  // a block was issued
-  logic [CONTEXTS-1:0][     SEQ_W-1:0] last_seq_q;
-  logic [CONTEXTS-1:0][     GEN_W-1:0] last_gen_q;
-  logic [CONTEXTS-1:0][(1<<GEN_W)-1:0] used_gen_q;
-  logic [CONTEXTS-1:0][   SHARE_W-1:0] groups_q;
-  logic [CONTEXTS-1:0][UPD_LOG2_W-1:0] upd_log2_q;
-  position_t [CONTEXTS-1:0]            period_q;
-  position_t [CONTEXTS-1:0]            last_position_q;
-  logic [CONTEXTS-1:0]                 wrote_q;
-  logic [CONTEXTS-1:0][     GEN_W-1:0] wrote_gen_q;
-  logic [CONTEXTS-1:0][     SEQ_W-1:0] last_target_q;
-  logic                                current;  // update of the generation in issue
-  position_t                           issue_position;
+  logic      [CONTEXTS-1:0]                 seen_q;  // a block was issued
+  logic      [CONTEXTS-1:0][     SEQ_W-1:0] last_seq_q;
+  logic      [CONTEXTS-1:0][     GEN_W-1:0] last_gen_q;
+  logic      [CONTEXTS-1:0][(1<<GEN_W)-1:0] used_gen_q;
+  logic      [CONTEXTS-1:0][   SHARE_W-1:0] groups_q;
+  logic      [CONTEXTS-1:0][UPD_LOG2_W-1:0] upd_log2_q;
+  position_t [CONTEXTS-1:0]                 period_q;
+  position_t [CONTEXTS-1:0]                 last_position_q;
+  logic      [CONTEXTS-1:0]                 wrote_q;
+  logic      [CONTEXTS-1:0][     GEN_W-1:0] wrote_gen_q;
+  logic      [CONTEXTS-1:0][     SEQ_W-1:0] last_target_q;
+  logic                                     current;  // update of the generation in issue
+  position_t                                issue_position;
 
   assign current = seen_q[update_ctx_i] && (update.gen == last_gen_q[update_ctx_i]);
-  assign issue_position = issue_restart_i ? '0 :
-      position_step(last_position_q[issue_ctx_i], issue_period_i);
+  assign issue_position = issue_restart_i ? '0 : position_step(
+      last_position_q[issue_ctx_i], issue_period_i
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      seen_q        <= '0;
-      last_seq_q    <= '0;
-      last_gen_q    <= '0;
-      used_gen_q    <= '0;
-      groups_q      <= '0;
-      upd_log2_q    <= '0;
-      period_q      <= '0;
+      seen_q          <= '0;
+      last_seq_q      <= '0;
+      last_gen_q      <= '0;
+      used_gen_q      <= '0;
+      groups_q        <= '0;
+      upd_log2_q      <= '0;
+      period_q        <= '0;
       last_position_q <= '0;
-      wrote_q       <= '0;
-      wrote_gen_q   <= '0;
-      last_target_q <= '0;
+      wrote_q         <= '0;
+      wrote_gen_q     <= '0;
+      last_target_q   <= '0;
     end else begin
       if (issue_valid_i) begin
         seen_q[issue_ctx_i]                <= 1'b1;
@@ -182,37 +191,33 @@ module pf_ctx_store_formal
     end
   end
 
-  // Recent update writes, newest first
-  logic [MARGIN-2:0]            recent_valid_q;
-  logic [MARGIN-2:0][CTX_W-1:0] recent_ctx_q;
-  logic [MARGIN-2:0][GEN_W-1:0] recent_gen_q;
-  logic [MARGIN-2:0][SEQ_W-1:0] recent_target_q;
+  // Last record written
+  logic             recent_valid_q;
+  logic             recent_current_q;  // of the generation in issue when written
+  logic [CTX_W-1:0] recent_ctx_q;
+  logic [GEN_W-1:0] recent_gen_q;
+  logic [SEQ_W-1:0] recent_target_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      recent_valid_q <= '0;
+      recent_valid_q   <= 1'b0;
+      recent_current_q <= 1'b0;
     end else begin
-      recent_valid_q <= {recent_valid_q[MARGIN-3:0], update_valid_i};
+      recent_valid_q   <= update_valid_i;
+      recent_current_q <= update_valid_i && current;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    recent_ctx_q    <= {recent_ctx_q[MARGIN-3:0], update_ctx_i};
-    recent_gen_q    <= {recent_gen_q[MARGIN-3:0], update.gen};
-    recent_target_q <= {recent_target_q[MARGIN-3:0], update.target};
+    recent_ctx_q    <= update_ctx_i;
+    recent_gen_q    <= update.gen;
+    recent_target_q <= update.target;
   end
 
   // ISSUE CONTRACT
-  logic issue_too_soon;
-
+  // A record may be written as late as the cycle its target is issued, so
+  // the target's issue is not constrained by the records written.
   always_comb begin
-    issue_too_soon = update_valid_i && (update_ctx_i == issue_ctx_i) &&
-        (update.gen == issue.gen) && (update.target == issue.seq);
-    for (int k = 0; k < MARGIN - 1; k++) begin
-      issue_too_soon |= recent_valid_q[k] && (recent_ctx_q[k] == issue_ctx_i) &&
-          (recent_gen_q[k] == issue.gen) && (recent_target_q[k] == issue.seq);
-    end
-
     if (!init_q && rst_ni && issue_valid_i) begin
       // A context starts with a restart block, and a restart opens a new generation
       assume (seen_q[issue_ctx_i] || issue_restart_i);
@@ -228,8 +233,6 @@ module pf_ctx_store_formal
       assume (32'(issue_upd_log2_i) <= UPD_LOG2_MAX);
       assume ((PENDING << issue_upd_log2_i) >= update_delay(issue_groups_i));
       assume (period_legal(issue_period_i));
-      // The target block comes at least four cycles after its update
-      assume (!issue_too_soon);
     end
   end
 
@@ -257,20 +260,23 @@ module pf_ctx_store_formal
   end
 
   // TRACKED UPDATES
-  logic             a_q;
-  logic             a_current_q;  // of the generation in issue when written
-  logic [CTX_W-1:0] a_ctx_q;
-  logic [GEN_W-1:0] a_gen_q;
-  logic [SEQ_W-1:0] a_target_q;
-  pf_frame_t        a_frame_q;
-  logic [SEQ_W-1:0] a_span_q;  // update period of its generation
-  logic             b_q;
-  logic             b_current_q;  // of the generation in issue when written
-  logic [CTX_W-1:0] b_ctx_q;
-  logic [GEN_W-1:0] b_gen_q;
-  logic [SEQ_W-1:0] b_target_q;
-  pf_frame_t        b_frame_q;
-  logic [SEQ_W-1:0] b_span_q;
+  logic                  a_q;
+  logic                  a_current_q;  // of the generation in issue when written
+  logic      [CTX_W-1:0] a_ctx_q;
+  logic      [GEN_W-1:0] a_gen_q;
+  logic      [SEQ_W-1:0] a_target_q;
+  pf_frame_t             a_frame_q;
+  phase_t                a_freq_q;
+  logic      [SEQ_W-1:0] a_span_q;  // update period of its generation
+  logic                  b_q;
+  logic                  b_current_q;  // of the generation in issue when written
+  logic      [CTX_W-1:0] b_ctx_q;
+  logic      [GEN_W-1:0] b_gen_q;
+  logic      [SEQ_W-1:0] b_target_q;
+  pf_frame_t             b_frame_q;
+  phase_t                b_freq_q;
+  logic                  b_zero_q;  // written in the cycle its target was issued
+  logic      [SEQ_W-1:0] b_span_q;
 
   assign take_a = update_valid_i && track_a_i && !a_q;
   assign take_b = update_valid_i && track_b_i && !b_q && !take_a;
@@ -283,6 +289,7 @@ module pf_ctx_store_formal
       a_gen_q     <= '0;
       a_target_q  <= '0;
       a_frame_q   <= '0;
+      a_freq_q    <= '0;
       a_span_q    <= '0;
       b_q         <= 1'b0;
       b_current_q <= 1'b0;
@@ -290,6 +297,8 @@ module pf_ctx_store_formal
       b_gen_q     <= '0;
       b_target_q  <= '0;
       b_frame_q   <= '0;
+      b_freq_q    <= '0;
+      b_zero_q    <= 1'b0;
       b_span_q    <= '0;
     end else begin
       if (take_a) begin
@@ -299,16 +308,20 @@ module pf_ctx_store_formal
         a_gen_q     <= update.gen;
         a_target_q  <= update.target;
         a_frame_q   <= track_frame_i;
+        a_freq_q    <= track_freq_i;
         a_span_q    <= SEQ_W'(1) << upd_log2_q[update_ctx_i];
       end
       if (take_b) begin
-        b_q         <= 1'b1;
+        b_q <= 1'b1;
         b_current_q <= current;
-        b_ctx_q     <= update_ctx_i;
-        b_gen_q     <= update.gen;
-        b_target_q  <= update.target;
-        b_frame_q   <= track_frame_i;
-        b_span_q    <= SEQ_W'(1) << upd_log2_q[update_ctx_i];
+        b_ctx_q <= update_ctx_i;
+        b_gen_q <= update.gen;
+        b_target_q <= update.target;
+        b_frame_q <= track_frame_i;
+        b_freq_q <= track_freq_i;
+        b_zero_q    <= current && issue_valid_i && (issue_ctx_i == update_ctx_i) &&
+            (issue.gen == update.gen) && (issue.seq == update.target);
+        b_span_q <= SEQ_W'(1) << upd_log2_q[update_ctx_i];
       end
     end
   end
@@ -331,47 +344,47 @@ module pf_ctx_store_formal
   // Last block of each context past the check stage (pending pop, generation)
   // and past the merge stage (taps written back), and the tracked updates
   // that are in the store's update register.
-  logic [CONTEXTS-1:0]            checked_q;
-  logic [CONTEXTS-1:0][GEN_W-1:0] checked_gen_q;
-  logic [CONTEXTS-1:0][SEQ_W-1:0] checked_seq_q;
-  logic [CONTEXTS-1:0]            merged_q;
-  logic [CONTEXTS-1:0][GEN_W-1:0] merged_gen_q;
-  logic [CONTEXTS-1:0][SEQ_W-1:0] merged_seq_q;
-  position_t [CONTEXTS-1:0]       checked_position_q;
-  position_t [CONTEXTS-1:0]       checked_period_q;
-  position_t [CONTEXTS-1:0]       merged_position_q;
-  position_t [CONTEXTS-1:0]       merged_period_q;
-  logic                           a_reg_q;
-  logic                           b_reg_q;
+  logic      [CONTEXTS-1:0]            checked_q;
+  logic      [CONTEXTS-1:0][GEN_W-1:0] checked_gen_q;
+  logic      [CONTEXTS-1:0][SEQ_W-1:0] checked_seq_q;
+  logic      [CONTEXTS-1:0]            merged_q;
+  logic      [CONTEXTS-1:0][GEN_W-1:0] merged_gen_q;
+  logic      [CONTEXTS-1:0][SEQ_W-1:0] merged_seq_q;
+  position_t [CONTEXTS-1:0]            checked_position_q;
+  position_t [CONTEXTS-1:0]            checked_period_q;
+  position_t [CONTEXTS-1:0]            merged_position_q;
+  position_t [CONTEXTS-1:0]            merged_period_q;
+  logic                                a_reg_q;
+  logic                                b_reg_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      checked_q     <= '0;
-      checked_gen_q <= '0;
-      checked_seq_q <= '0;
-      merged_q      <= '0;
-      merged_gen_q  <= '0;
-      merged_seq_q  <= '0;
+      checked_q          <= '0;
+      checked_gen_q      <= '0;
+      checked_seq_q      <= '0;
+      merged_q           <= '0;
+      merged_gen_q       <= '0;
+      merged_seq_q       <= '0;
       checked_position_q <= '0;
-      checked_period_q <= '0;
-      merged_position_q <= '0;
-      merged_period_q <= '0;
-      a_reg_q       <= 1'b0;
-      b_reg_q       <= 1'b0;
+      checked_period_q   <= '0;
+      merged_position_q  <= '0;
+      merged_period_q    <= '0;
+      a_reg_q            <= 1'b0;
+      b_reg_q            <= 1'b0;
     end else begin
       if (issue_q[1].valid) begin
-        checked_q[issue_q[1].ctx]     <= 1'b1;
-        checked_gen_q[issue_q[1].ctx] <= issue_q[1].gen;
-        checked_seq_q[issue_q[1].ctx] <= issue_q[1].seq;
+        checked_q[issue_q[1].ctx]          <= 1'b1;
+        checked_gen_q[issue_q[1].ctx]      <= issue_q[1].gen;
+        checked_seq_q[issue_q[1].ctx]      <= issue_q[1].seq;
         checked_position_q[issue_q[1].ctx] <= position_line_q[1];
-        checked_period_q[issue_q[1].ctx] <= issue_q[1].cfg.pilot_period;
+        checked_period_q[issue_q[1].ctx]   <= issue_q[1].cfg.pilot_period;
       end
       if (issue_q[2].valid) begin
-        merged_q[issue_q[2].ctx]     <= 1'b1;
-        merged_gen_q[issue_q[2].ctx] <= issue_q[2].gen;
-        merged_seq_q[issue_q[2].ctx] <= issue_q[2].seq;
+        merged_q[issue_q[2].ctx]          <= 1'b1;
+        merged_gen_q[issue_q[2].ctx]      <= issue_q[2].gen;
+        merged_seq_q[issue_q[2].ctx]      <= issue_q[2].seq;
         merged_position_q[issue_q[2].ctx] <= position_line_q[2];
-        merged_period_q[issue_q[2].ctx] <= issue_q[2].cfg.pilot_period;
+        merged_period_q[issue_q[2].ctx]   <= issue_q[2].cfg.pilot_period;
       end
       a_reg_q <= take_a;
       b_reg_q <= take_b;
@@ -387,20 +400,24 @@ module pf_ctx_store_formal
         !seq_after(upd_target, seq);
   endfunction
 
-  // Frame states that the block (ctx, gen, seq) may hold. Within one update
-  // period from its target the block holds the state of the tracked update,
-  // because the next update of the generation targets a block at least one
-  // period later. Past that it holds the zero state of an untracked update
-  // or still the state of a tracked update that reached it.
-  function automatic logic frame_allowed(input pf_frame_t frame, input logic [CTX_W-1:0] ctx,
+  // Frame states and frequencies that the block (ctx, gen, seq) may hold.
+  // Within one update period from its target the block holds those of the
+  // tracked record, because the next record of the generation targets a
+  // block at least one period later. Past that it holds the zeros of an
+  // untracked record or still those of a tracked record that reached it.
+  function automatic logic frame_allowed(input carried_t state, input logic [CTX_W-1:0] ctx,
                                          input logic [GEN_W-1:0] gen, input logic [SEQ_W-1:0] seq);
-    logic after_a;
-    logic after_b;
+    logic     after_a;
+    logic     after_b;
+    carried_t a_state;
+    carried_t b_state;
     after_a = reaches(a_q, a_current_q, a_ctx_q, a_gen_q, a_target_q, ctx, gen, seq);
     after_b = reaches(b_q, b_current_q, b_ctx_q, b_gen_q, b_target_q, ctx, gen, seq);
-    if (after_a && (SEQ_W'(seq - a_target_q) < a_span_q)) return frame == a_frame_q;
-    if (after_b && (SEQ_W'(seq - b_target_q) < b_span_q)) return frame == b_frame_q;
-    return (frame == '0) || (after_a && (frame == a_frame_q)) || (after_b && (frame == b_frame_q));
+    a_state = '{freq: a_freq_q, frame: a_frame_q};
+    b_state = '{freq: b_freq_q, frame: b_frame_q};
+    if (after_a && (SEQ_W'(seq - a_target_q) < a_span_q)) return state == a_state;
+    if (after_b && (SEQ_W'(seq - b_target_q) < b_span_q)) return state == b_state;
+    return (state == '0) || (after_a && (state == a_state)) || (after_b && (state == b_state));
   endfunction
 
   // INVARIANTS
@@ -539,23 +556,38 @@ module pf_ctx_store_formal
       inv_stages &= u_dut.ahead_same_q == (issue_q[2].valid && (issue_q[2].ctx == issue_q[1].ctx));
       inv_stages &= u_dut.upd_same_q == (issue_q[1].ctx == u_dut.upd_body_q.ctx);
     end
+    inv_stages &= u_dut.upd_issue_same_q ==
+        (recent_valid_q && issue_q[0].valid && (issue_q[0].ctx == recent_ctx_q));
 
     // The update register holds the last update written
-    inv_update = (u_dut.upd_valid_q == recent_valid_q[0]);
-    if (recent_valid_q[0]) begin
-      inv_update &= (u_dut.upd_body_q.ctx == recent_ctx_q[0]) && (u_dut.upd_body_q.gen == recent_gen_q[0]) &&
-          (u_dut.upd_body_q.target == recent_target_q[0]);
+    inv_update = (u_dut.upd_valid_q == recent_valid_q);
+    if (recent_valid_q) begin
+      inv_update &= (u_dut.upd_body_q.ctx == recent_ctx_q) && (u_dut.upd_body_q.gen == recent_gen_q) &&
+          (u_dut.upd_body_q.target == recent_target_q);
       inv_update &= u_dut.upd_body_q.delta[0][0][0].re == (a_reg_q ? TapUnit : '0);
       inv_update &= u_dut.upd_body_q.delta[0][0][0].im == (b_reg_q ? TapUnit : '0);
     end
     inv_update &= (a_q || !a_current_q) && (b_q || !b_current_q);
     inv_update &= !a_q || (used_gen_q[a_ctx_q][a_gen_q] && (a_target_q[SEQ_W-1:NUM_W] == '0));
     inv_update &= !b_q || (used_gen_q[b_ctx_q][b_gen_q] && (b_target_q[SEQ_W-1:NUM_W] == '0));
-    for (int k = 0; k < MARGIN - 1; k++) begin
-      inv_update &= !recent_valid_q[k] || used_gen_q[recent_ctx_q[k]][recent_gen_q[k]];
+    inv_update &= !recent_valid_q || used_gen_q[recent_ctx_q][recent_gen_q];
+    // A current record in the register is the context's last one written,
+    // and targets the last block issued or a later one
+    inv_update &= !recent_current_q || recent_valid_q;
+    // Generations are not reused, so a record of another generation never
+    // becomes current
+    if (recent_valid_q && !recent_current_q) begin
+      inv_update &= !(seen_q[recent_ctx_q] && (last_gen_q[recent_ctx_q] == recent_gen_q));
     end
-    inv_update &= !a_reg_q || recent_valid_q[0];
-    inv_update &= !b_reg_q || recent_valid_q[0];
+    if (recent_current_q) begin
+      inv_update &= wrote_q[recent_ctx_q] && (wrote_gen_q[recent_ctx_q] == recent_gen_q) &&
+          (last_target_q[recent_ctx_q] == recent_target_q);
+      if (last_gen_q[recent_ctx_q] == recent_gen_q) begin
+        inv_update &= !seq_after(last_seq_q[recent_ctx_q], recent_target_q);
+      end
+    end
+    inv_update &= !a_reg_q || recent_valid_q;
+    inv_update &= !b_reg_q || recent_valid_q;
     // A current tracked update in the register is of the generation last
     // checked or of the block in the check stage, so the store takes it
     if (a_reg_q && a_current_q) begin
@@ -593,7 +625,7 @@ module pf_ctx_store_formal
         valid = u_dut.pend_valid_q[c][k];
         target = u_dut.pend_target_q[c][k];
         gen = u_dut.pend_gen_q[c][k];
-        delta = tap_store_t'(u_dut.u_pending.g_flops.mem_q[c*PENDING+k]);
+        delta = tap_store_t'(u_dut.u_pending.g_flops.mem_q[c*PENDING+k][DeltaW-1:0]);
         is_a   = a_q && a_current_q && (CTX_W'(c) == a_ctx_q) && (gen == a_gen_q) && (target == a_target_q);
         is_b   = b_q && b_current_q && (CTX_W'(c) == b_ctx_q) && (gen == b_gen_q) && (target == b_target_q);
         inv_ring &= full || (valid == (offset < count));
@@ -637,17 +669,16 @@ module pf_ctx_store_formal
     inv_present = (!a_live || a_found) && (!b_live || b_found);
 
     // The check stage sees the copied tags less the entries popped ahead of
-    // it, and every entry pushed since targets a later block
+    // it, plus the push forwarded at the copy, which is exactly what the
+    // store holds for its context now
     inv_snap = 1'b1;
     if (issue_q[1].valid && !issue_q[1].restart) begin
       inv_snap &= u_dut.head == u_dut.rd_ptr_q[issue_q[1].ctx];
       for (int k = 0; k < PENDING; k++) begin
+        inv_snap &= u_dut.head_valid_vec[k] == u_dut.pend_valid_q[issue_q[1].ctx][k];
         if (u_dut.head_valid_vec[k]) begin
-          inv_snap &= u_dut.pend_valid_q[issue_q[1].ctx][k] &&
-              (u_dut.pend_target_q[issue_q[1].ctx][k] == u_dut.snap_target_q[k]) &&
+          inv_snap &= (u_dut.pend_target_q[issue_q[1].ctx][k] == u_dut.snap_target_q[k]) &&
               (u_dut.pend_gen_q[issue_q[1].ctx][k] == u_dut.snap_gen_q[k]);
-        end else if (u_dut.pend_valid_q[issue_q[1].ctx][k]) begin
-          inv_snap &= seq_after(u_dut.pend_target_q[issue_q[1].ctx][k], issue_q[1].seq);
         end
       end
     end
@@ -727,8 +758,8 @@ module pf_ctx_store_formal
       );
       inv_merge &= u_dut.taps_base_q[0][0][0].re == (before_a ? TapUnit : '0);
       inv_merge &= u_dut.taps_base_q[0][0][0].im == (before_b ? TapUnit : '0);
-      inv_merge &= (u_dut.merge_apply_q ? u_dut.pend_rdata[0][0][0].re : '0) == ((at_a && !before_a) ? TapUnit : '0);
-      inv_merge &= (u_dut.merge_apply_q ? u_dut.pend_rdata[0][0][0].im : '0) == ((at_b && !before_b) ? TapUnit : '0);
+      inv_merge &= (u_dut.merge_apply_q ? u_dut.pend_rdata.delta[0][0][0].re : '0) == ((at_a && !before_a) ? TapUnit : '0);
+      inv_merge &= (u_dut.merge_apply_q ? u_dut.pend_rdata.delta[0][0][0].im : '0) == ((at_b && !before_b) ? TapUnit : '0);
     end
   end
 
@@ -739,8 +770,11 @@ module pf_ctx_store_formal
     inv_position = 1'b1;
     for (int j = 0; j < LAT_STORE; j++) begin
       if (issue_q[j].valid) begin
-        inv_position &= period_legal(issue_q[j].cfg.pilot_period) &&
-            position_in_range(position_line_q[j], issue_q[j].cfg.pilot_period);
+        inv_position &= period_legal(
+            issue_q[j].cfg.pilot_period
+        ) && position_in_range(
+            position_line_q[j], issue_q[j].cfg.pilot_period
+        );
         inv_position &= !issue_q[j].restart || (position_line_q[j] == '0);
       end
     end
@@ -751,11 +785,21 @@ module pf_ctx_store_formal
       logic      found;
       position_t position;
       position_t period;
-      inv_position &= period_legal(period_q[c]) && position_in_range(last_position_q[c], period_q[c]);
-      inv_position &= period_legal(checked_period_q[c]) &&
-          position_in_range(checked_position_q[c], checked_period_q[c]);
-      inv_position &= period_legal(merged_period_q[c]) &&
-          position_in_range(merged_position_q[c], merged_period_q[c]);
+      inv_position &= period_legal(
+          period_q[c]
+      ) && position_in_range(
+          last_position_q[c], period_q[c]
+      );
+      inv_position &= period_legal(
+          checked_period_q[c]
+      ) && position_in_range(
+          checked_position_q[c], checked_period_q[c]
+      );
+      inv_position &= period_legal(
+          merged_period_q[c]
+      ) && position_in_range(
+          merged_position_q[c], merged_period_q[c]
+      );
 
       // The last block issued and the records
       found    = checked_q[c];
@@ -804,8 +848,9 @@ module pf_ctx_store_formal
       end
 
       // The store keeps the position after the last block merged
-      inv_position &= u_dut.position_q[c] ==
-          (merged_q[c] ? position_step(merged_position_q[c], merged_period_q[c]) : '0);
+      inv_position &= u_dut.position_q[c] == (merged_q[c] ? position_step(
+          merged_position_q[c], merged_period_q[c]
+      ) : '0);
     end
   end
 
@@ -817,8 +862,8 @@ module pf_ctx_store_formal
 
   function automatic logic spaced(input logic [SEQ_W-1:0] target, input logic [SEQ_W-1:0] tracked,
                                   input logic [SEQ_W-1:0] span);
-    return seq_after(target, tracked) ? (SEQ_W'(target - tracked) >= span) :
-        (SEQ_W'(tracked - target) >= span);
+    return seq_after(target, tracked) ?
+        (SEQ_W'(target - tracked) >= span) : (SEQ_W'(tracked - target) >= span);
   endfunction
 
   always_comb begin
@@ -830,11 +875,13 @@ module pf_ctx_store_formal
         logic             is_a;
         logic             is_b;
         target = u_dut.pend_target_q[c][k];
-        gen    = u_dut.pend_gen_q[c][k];
+        gen = u_dut.pend_gen_q[c][k];
         is_a   = a_q && a_current_q && (CTX_W'(c) == a_ctx_q) && (gen == a_gen_q) && (target == a_target_q);
         is_b   = b_q && b_current_q && (CTX_W'(c) == b_ctx_q) && (gen == b_gen_q) && (target == b_target_q);
         if (u_dut.pend_valid_q[c][k]) begin
           inv_frame[0] &= u_dut.pend_frame_q[c][k] == (is_a ? a_frame_q : (is_b ? b_frame_q : '0));
+          inv_frame[0] &= phase_t'(u_dut.u_pending.g_flops.mem_q[c*PENDING+k] >> DeltaW) ==
+              (is_a ? a_freq_q : (is_b ? b_freq_q : '0));
           if (gen == last_gen_q[c]) begin
             if (a_q && a_current_q && (CTX_W'(c) == a_ctx_q) && (gen == a_gen_q) && !is_a) begin
               inv_frame[0] &= spaced(target, a_target_q, a_span_q);
@@ -845,8 +892,9 @@ module pf_ctx_store_formal
           end
         end
       end
-      inv_frame[5] &= merged_q[c] ? frame_allowed(u_dut.frame_q[c], CTX_W'(c), merged_gen_q[c], merged_seq_q[c]) :
-          (u_dut.frame_q[c] == '0);
+      inv_frame[5] &= merged_q[c] ? frame_allowed(
+          {u_dut.freq_q[c], u_dut.frame_q[c]}, CTX_W'(c), merged_gen_q[c], merged_seq_q[c]
+      ) : ((u_dut.frame_q[c] == '0) && (u_dut.freq_q[c] == '0));
     end
 
     // Tracked updates and the last update written
@@ -878,14 +926,15 @@ module pf_ctx_store_formal
     end
 
     // Update register
-    if (recent_valid_q[0]) begin
+    if (recent_valid_q) begin
       inv_frame[2] &= u_dut.upd_body_q.frame == (a_reg_q ? a_frame_q : (b_reg_q ? b_frame_q : '0));
-      if (recent_gen_q[0] == last_gen_q[recent_ctx_q[0]]) begin
-        if (a_q && a_current_q && !a_reg_q && (recent_ctx_q[0] == a_ctx_q) && (recent_gen_q[0] == a_gen_q)) begin
-          inv_frame[2] &= spaced(recent_target_q[0], a_target_q, a_span_q);
+      inv_frame[2] &= u_dut.upd_body_q.freq == (a_reg_q ? a_freq_q : (b_reg_q ? b_freq_q : '0));
+      if (recent_gen_q == last_gen_q[recent_ctx_q]) begin
+        if (a_q && a_current_q && !a_reg_q && (recent_ctx_q == a_ctx_q) && (recent_gen_q == a_gen_q)) begin
+          inv_frame[2] &= spaced(recent_target_q, a_target_q, a_span_q);
         end
-        if (b_q && b_current_q && !b_reg_q && (recent_ctx_q[0] == b_ctx_q) && (recent_gen_q[0] == b_gen_q)) begin
-          inv_frame[2] &= spaced(recent_target_q[0], b_target_q, b_span_q);
+        if (b_q && b_current_q && !b_reg_q && (recent_ctx_q == b_ctx_q) && (recent_gen_q == b_gen_q)) begin
+          inv_frame[2] &= spaced(recent_target_q, b_target_q, b_span_q);
         end
       end
     end
@@ -905,20 +954,62 @@ module pf_ctx_store_formal
       logic before_b;
       logic at_a;
       logic at_b;
-      before_a = !issue_q[2].restart && reaches(a_q, a_current_q, a_ctx_q, a_gen_q, a_target_q,
-                                               issue_q[2].ctx, issue_q[2].gen, issue_q[2].seq - SEQ_W'(1));
-      before_b = !issue_q[2].restart && reaches(b_q, b_current_q, b_ctx_q, b_gen_q, b_target_q,
-                                               issue_q[2].ctx, issue_q[2].gen, issue_q[2].seq - SEQ_W'(1));
-      at_a = reaches(a_q, a_current_q, a_ctx_q, a_gen_q, a_target_q, issue_q[2].ctx, issue_q[2].gen,
-                     issue_q[2].seq);
-      at_b = reaches(b_q, b_current_q, b_ctx_q, b_gen_q, b_target_q, issue_q[2].ctx, issue_q[2].gen,
-                     issue_q[2].seq);
-      inv_frame[4] &= issue_q[2].restart ? (u_dut.frame_base_q == '0) :
-          frame_allowed(u_dut.frame_base_q, issue_q[2].ctx, issue_q[2].gen, issue_q[2].seq - SEQ_W'(1));
-      inv_frame[4] &= frame_allowed(u_dut.frame_next, issue_q[2].ctx, issue_q[2].gen, issue_q[2].seq);
+      before_a = !issue_q[2].restart && reaches(
+        a_q,
+        a_current_q,
+        a_ctx_q,
+        a_gen_q,
+        a_target_q,
+        issue_q[2].ctx,
+        issue_q[2].gen,
+        issue_q[2].seq - SEQ_W'(1)
+      );
+      before_b = !issue_q[2].restart && reaches(
+        b_q,
+        b_current_q,
+        b_ctx_q,
+        b_gen_q,
+        b_target_q,
+        issue_q[2].ctx,
+        issue_q[2].gen,
+        issue_q[2].seq - SEQ_W'(1)
+      );
+      at_a = reaches(
+        a_q,
+        a_current_q,
+        a_ctx_q,
+        a_gen_q,
+        a_target_q,
+        issue_q[2].ctx,
+        issue_q[2].gen,
+        issue_q[2].seq
+      );
+      at_b = reaches(
+        b_q,
+        b_current_q,
+        b_ctx_q,
+        b_gen_q,
+        b_target_q,
+        issue_q[2].ctx,
+        issue_q[2].gen,
+        issue_q[2].seq
+      );
+      inv_frame[4] &= issue_q[2].restart ?
+          ((u_dut.frame_base_q == '0) && (u_dut.freq_base_q == '0)) :
+          frame_allowed(
+          {u_dut.freq_base_q, u_dut.frame_base_q},
+          issue_q[2].ctx,
+          issue_q[2].gen,
+          issue_q[2].seq - SEQ_W'(1)
+      );
+      inv_frame[4] &= frame_allowed(
+          {u_dut.freq_next, u_dut.frame_next}, issue_q[2].ctx, issue_q[2].gen, issue_q[2].seq
+      );
       if (u_dut.merge_apply_q) begin
         inv_frame[4] &= u_dut.frame_apply_q ==
             ((at_a && !before_a) ? a_frame_q : ((at_b && !before_b) ? b_frame_q : '0));
+        inv_frame[4] &= u_dut.pend_rdata.freq ==
+            ((at_a && !before_a) ? a_freq_q : ((at_b && !before_b) ? b_freq_q : '0));
       end
     end
   end
@@ -965,12 +1056,13 @@ module pf_ctx_store_formal
   assign expect_im = TAP_W'(due_b);
 
   // The frame position steps by P from the restart block, and the frame
-  // state follows the updates applied at or before the block.
+  // state and frequency follow the records applied at or before the block.
   pf_desc_t desc_body;
 
   always_comb begin
     desc_body           = desc;
     desc_body.frame     = '0;
+    desc_body.freq      = '0;
     desc_body.frame_pos = '0;
   end
 
@@ -982,7 +1074,8 @@ module pf_ctx_store_formal
       applied_a : assert (!desc.valid || (taps[0][0][0].re == expect_re));
       applied_b : assert (!desc.valid || (taps[0][0][0].im == expect_im));
       frame_pos_a : assert (!desc.valid || (desc.frame_pos == position_line_q[LAT_STORE-1]));
-      frame_a : assert (!desc.valid || frame_allowed(desc.frame, desc.ctx, desc.gen, desc.seq));
+      frame_a :
+      assert (!desc.valid || frame_allowed({desc.freq, desc.frame}, desc.ctx, desc.gen, desc.seq));
     end
   end
 
@@ -1004,7 +1097,15 @@ module pf_ctx_store_formal
       cover_frame_held :
       cover (desc.valid && b_q && (desc.ctx == b_ctx_q) && (desc.gen == b_gen_q) &&
                              (desc.seq == b_target_q + SEQ_W'(1)) && desc.frame.locked);
-      cover_position_wrap : cover (desc.valid && (desc.frame_pos != '0) && (32'(desc.frame_pos) < P));
+      cover_position_wrap :
+      cover (desc.valid && (desc.frame_pos != '0) && (32'(desc.frame_pos) < P));
+      cover_zero_distance :
+      cover (desc.valid && b_q && b_zero_q && (desc.ctx == b_ctx_q) && (desc.gen == b_gen_q) &&
+             (desc.seq == b_target_q) && (taps[0][0][0].im != '0) && (desc.freq != '0) &&
+             (desc.freq == b_freq_q));
+      // The forwarded push meets the pop of the block one cycle ahead
+      cover_zero_distance_ahead :
+      cover (u_dut.check_apply && u_dut.snap_push_q[u_dut.head] && u_dut.ahead_same_q);
     end
   end
 

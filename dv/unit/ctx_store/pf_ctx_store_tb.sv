@@ -1,4 +1,4 @@
-// Self-checking unit testbench of the context store taps and tails.
+// Self-checking unit testbench of the context store taps, tails and applied records.
 
 `include "pf_assert.svh"
 
@@ -7,10 +7,10 @@ module pf_ctx_store_tb;
   import pf_unit_ref_pkg::*;
 
   localparam int MaxCycles = 24000;
-  localparam int MaxUpdates = 4096;
+  localparam int MaxUpdates = MaxCycles;
   localparam int Drain = 16;
   localparam int WatchdogCycles = MaxCycles + 1000;
-  localparam int Spacing = ROUND_SLOTS * UPDATE_ROUNDS;  // block n to block n + D, in cycles
+  localparam int Spacing = GROUPS * UPDATE_PERIODS;  // block n to block n + D, in cycles
   localparam int MinDist = Spacing - UPDATE_DEADLINE;  // write cycle to target issue
   localparam int MaxDist = Spacing - 1;
   localparam int SeqSpace = 1 << SEQ_W;
@@ -65,6 +65,7 @@ module pf_ctx_store_tb;
   int upd_apply[MaxUpdates];  // issue cycle of the target, or -1
   tap_store_t upd_delta[MaxUpdates];
   pf_frame_t upd_frame[MaxUpdates];
+  phase_t upd_freq[MaxUpdates];
 
   int cyc_of_seq[CONTEXTS][SeqSpace];
 
@@ -93,11 +94,13 @@ module pf_ctx_store_tb;
   int after_apply_dist[NearDist+1];  // blocks by distance to an applying block
   int restart_dist[NearDist+1];  // restarts by distance to the context's previous block
   int locked_blocks;  // blocks that took a locked frame state
+  int zero_dist_applies;  // applies of a record pushed in its target's tag cycle, seen in the store
+  int idle_records;  // records formed with adapt_en clear and applied
   int position_wraps;  // blocks whose frame position wrapped past the pilot period
 
   function automatic logic [UPD_LOG2_W-1:0] smallest_log2(input int groups);
     int log2;
-    log2 = 1;
+    log2 = 0;
     while ((1 << log2) * PENDING < update_delay(SHARE_W'(groups))) log2++;
     return UPD_LOG2_W'(log2);
   endfunction
@@ -114,16 +117,16 @@ module pf_ctx_store_tb;
     int groups;
     groups = 0;
     for (int g = 0; g < GROUPS; g++) if (owner[g] == ctx) groups++;
-    cfg_now[ctx]          = CFG_RESET;
-    cfg_now[ctx].groups   = SHARE_W'(groups);
-    cfg_now[ctx].delay    = DELAY_W'(update_delay(SHARE_W'(groups)));
-    cfg_now[ctx].adapt_en = adapt;
-    cfg_now[ctx].upd_log2 = UPD_LOG2_W'(int'(smallest_log2(groups)) + extra_log2);
+    cfg_now[ctx]              = CFG_RESET;
+    cfg_now[ctx].groups       = SHARE_W'(groups);
+    cfg_now[ctx].delay        = DELAY_W'(update_delay(SHARE_W'(groups)));
+    cfg_now[ctx].adapt_en     = adapt;
+    cfg_now[ctx].upd_log2     = UPD_LOG2_W'(int'(smallest_log2(groups)) + extra_log2);
     cfg_now[ctx].pilot_period = pick_period();
-    gen_now[ctx]          = gen_now[ctx] + 4'd1;
-    life_now[ctx]         = life_now[ctx] + 1;
-    restart_due[ctx]      = 1'b1;
-    early_now[ctx]        = 1'b0;
+    gen_now[ctx]              = gen_now[ctx] + 4'd1;
+    life_now[ctx]             = life_now[ctx] + 1;
+    restart_due[ctx]          = 1'b1;
+    early_now[ctx]            = 1'b0;
     if (groups > 0) d_seen[groups] = 1'b1;
   endtask
 
@@ -177,8 +180,10 @@ module pf_ctx_store_tb;
     return delta;
   endfunction
 
-  // Update writes: one per cycle, in source order per context, at most
-  // UPDATE_DEADLINE cycles after the source and never after the target's issue.
+  // Record writes: one per cycle, in source order per context, at most
+  // UPDATE_DEADLINE cycles after the source and never after the target's
+  // issue cycle. Every period end forms one, with a zero delta when adapt_en
+  // is clear.
   task automatic plan_updates();
     int          last_write [CONTEXTS];
     logic [15:0] seq0       [CONTEXTS];
@@ -208,7 +213,7 @@ module pf_ctx_store_tb;
       if (iss_restart[t]) seq0[ctx] = iss_seq[t];
       n    = int'(16'(iss_seq[t] - seq0[ctx]));
       span = 1 << iss_cfg[t].upd_log2;
-      if (!iss_cfg[t].adapt_en || ((n + 1) % span) != 0) continue;
+      if (((n + 1) % span) != 0) continue;
       if (updates >= MaxUpdates) $fatal(1, "too many updates");
       id             = updates++;
       target         = iss_seq[t] + 16'(iss_cfg[t].delay);
@@ -216,8 +221,9 @@ module pf_ctx_store_tb;
       upd_gen[id]    = iss_gen[t];
       upd_life[id]   = iss_life[t];
       upd_target[id] = target;
-      upd_delta[id]  = random_delta();
+      upd_delta[id]  = iss_cfg[t].adapt_en ? random_delta() : '0;
       upd_frame[id]  = pf_frame_t'(rand32());
+      upd_freq[id]   = phase_t'(rand32());
       upd_source[id] = t;
       upd_apply[id]  = -1;
       target_cyc     = cyc_of_seq[ctx][target];
@@ -239,6 +245,7 @@ module pf_ctx_store_tb;
         else want = high;
         iss_apply[target_cyc] = id;
         upd_apply[id] = target_cyc;
+        if (!iss_cfg[t].adapt_en) idle_records++;
       end else begin
         // Target never issued in this generation
         low  = (t + 1 > last_write[ctx] + 1) ? t + 1 : last_write[ctx] + 1;
@@ -290,7 +297,8 @@ module pf_ctx_store_tb;
     for (int g = 0; g < GROUPS; g++) owner[g] = -1;
     cycles = 0;
 
-    // One context owning every slot, D = 64
+    // One context owning every slot, D = 48, so block n + D comes exactly
+    // Spacing cycles after block n
     a = CONTEXTS - 1;
     for (int g = 0; g < GROUPS; g++) owner[g] = a;
     configure(a, 1'b1, 0);
@@ -318,8 +326,8 @@ module pf_ctx_store_tb;
       run_rounds(12, 25);
     end
 
-    // Five groups at the shortest legal period (8 blocks for D = 60) with every
-    // update written within 16 cycles of its source, so that all PENDING
+    // Five groups at the shortest legal period (4 blocks for D = 30) with every
+    // record written within 16 cycles of its source, so that all PENDING
     // entries of the context fill before the oldest is due
     for (int g = 0; g < GROUPS; g++) owner[g] = (g < 5) ? a : b;
     configure(a, 1'b1, 0);
@@ -374,16 +382,18 @@ module pf_ctx_store_tb;
   endtask
 
   // REFERENCE MODEL
-  // A block takes the frame state of the last update applied at or before it
-  // in its generation, and its frame position is (n * P) mod pilot_period
-  // with n counted from the restart block.
+  // A block takes the frame state and frequency of the last record applied
+  // at or before it in its generation, and its frame position is
+  // (n * P) mod pilot_period with n counted from the restart block.
   tap_store_t                model_taps     [CONTEXTS];
   tail_t                     model_tail     [CONTEXTS];
   pf_frame_t                 model_frame    [CONTEXTS];
+  phase_t                    model_freq     [CONTEXTS];
   longint                    model_blocks   [CONTEXTS];
   taps_t                     expect_taps    [    Ring];
   ext_block_t                expect_ext     [    Ring];
   pf_frame_t                 expect_frame   [    Ring];
+  phase_t                    expect_freq    [    Ring];
   logic       [PERIOD_W-1:0] expect_position[    Ring];
   in_block_t                 block_ring     [    Ring];
 
@@ -425,6 +435,7 @@ module pf_ctx_store_tb;
       end
       model_tail[ctx]   = '0;
       model_frame[ctx]  = '0;
+      model_freq[ctx]   = '0;
       model_blocks[ctx] = 0;
     end else begin
       h = model_taps[ctx];
@@ -442,9 +453,11 @@ module pf_ctx_store_tb;
       end
       if (t > 0 && iss_valid[t-1] && iss_ctx[t-1] == ctx) back_to_back++;
       model_frame[ctx] = upd_frame[iss_apply[t]];
+      model_freq[ctx]  = upd_freq[iss_apply[t]];
     end
     model_taps[ctx] = h;
     expect_frame[t%Ring] = model_frame[ctx];
+    expect_freq[t%Ring] = model_freq[ctx];
     expect_position[t%Ring] = '0;
     if (iss_cfg[t].pilot_period != '0) begin
       expect_position[t%Ring] = PERIOD_W'((model_blocks[ctx] * P) % iss_cfg[t].pilot_period);
@@ -485,10 +498,16 @@ module pf_ctx_store_tb;
       $fatal(1, "cycle %0d: descriptor of the block issued in cycle %0d differs", cyc, t);
     end
     if (desc.frame !== expect_frame[t%Ring] || desc.frame_pos !== expect_position[t%Ring]) begin
-      $fatal(1, "cycle %0d: ctx %0d seq %0d (issued %0d, update %0d): frame (%b, %0d) at %0d, expected (%b, %0d) at %0d",
-             cyc, iss_ctx[t], iss_seq[t], t, iss_apply[t], desc.frame.locked, desc.frame.qp,
-             desc.frame_pos, expect_frame[t%Ring].locked, expect_frame[t%Ring].qp,
-             expect_position[t%Ring]);
+      $fatal(
+          1,
+          "cycle %0d: ctx %0d seq %0d (issued %0d, update %0d): frame (%b, %0d) at %0d, expected (%b, %0d) at %0d",
+          cyc, iss_ctx[t], iss_seq[t], t, iss_apply[t], desc.frame.locked, desc.frame.qp,
+          desc.frame_pos, expect_frame[t%Ring].locked, expect_frame[t%Ring].qp,
+          expect_position[t%Ring]);
+    end
+    if (desc.freq !== expect_freq[t%Ring]) begin
+      $fatal(1, "cycle %0d: ctx %0d seq %0d (issued %0d, update %0d): frequency %0d, expected %0d",
+             cyc, iss_ctx[t], iss_seq[t], t, iss_apply[t], desc.freq, expect_freq[t%Ring]);
     end
     if (taps !== expect_taps[t%Ring]) begin
       for (int o = 0; o < POLS; o++) begin
@@ -509,7 +528,7 @@ module pf_ctx_store_tb;
       $fatal(1, "cycle %0d: extended block of ctx %0d seq %0d (issued %0d) differs", cyc,
              iss_ctx[t], iss_seq[t], t);
     end
-    checks += 3;
+    checks += 4;
   endtask
 
   // STIMULUS
@@ -547,10 +566,12 @@ module pf_ctx_store_tb;
       update.target = upd_target[id];
       update.delta  = upd_delta[id];
       update.frame  = upd_frame[id];
+      update.freq   = upd_freq[id];
     end else begin
       update.ctx    = CTX_W'(rand32() % CONTEXTS);
       update.target = 16'(rand32());
       update.frame  = pf_frame_t'(rand32());
+      update.freq   = phase_t'(rand32());
     end
   endtask
 
@@ -644,6 +665,7 @@ module pf_ctx_store_tb;
       drive(cyc);
       // The fill is read from the store itself, so a planning slip cannot hide it
       for (int c = 0; c < CONTEXTS; c++) if (&u_dut.pend_valid_q[c]) full_store++;
+      if (u_dut.check_apply && u_dut.snap_push_q[u_dut.head]) zero_dist_applies++;
     end
 
     // The bench checks its own reach
@@ -661,12 +683,14 @@ module pf_ctx_store_tb;
     end
     if (stale_after_restart == 0 || pending_at_restart == 0 || earliest_writes == 0 ||
         saturations == 0 || back_to_back == 0 || min_spacing == 0 || full_pending == 0 ||
-        full_store == 0 || locked_blocks == 0 || position_wraps == 0) begin
+        full_store == 0 || locked_blocks == 0 || position_wraps == 0 || zero_dist_applies == 0 ||
+        idle_records == 0) begin
       $fatal(
           1,
-          "coverage hole: stale %0d, cut off %0d, earliest %0d, saturated %0d, b2b %0d, spacing %0d, full %0d/%0d, locked %0d, wraps %0d",
+          "coverage hole: stale %0d, cut off %0d, earliest %0d, saturated %0d, b2b %0d, spacing %0d, full %0d/%0d, locked %0d, wraps %0d, distance zero %0d, idle %0d",
           stale_after_restart, pending_at_restart, earliest_writes, saturations, back_to_back,
-          min_spacing, full_pending, full_store, locked_blocks, position_wraps);
+          min_spacing, full_pending, full_store, locked_blocks, position_wraps, zero_dist_applies,
+          idle_records);
     end
     $display("ctx_store: %0d applies, %0d stale writes after restart, %0d cut off, %0d saturated",
              applies, stale_after_restart, pending_at_restart, saturations);
@@ -674,6 +698,9 @@ module pf_ctx_store_tb;
              PENDING);
     $display("ctx_store: %0d blocks with a locked frame state, %0d frame position wraps",
              locked_blocks, position_wraps);
+    $display(
+        "ctx_store: %0d applies at write-to-issue distance zero, %0d records without adaptation",
+        zero_dist_applies, idle_records);
     for (int d = 1; d <= NearDist; d++) begin
       $display("ctx_store: distance %0d: %0d applies, %0d blocks after an apply, %0d restarts", d,
                apply_dist[d], after_apply_dist[d], restart_dist[d]);
