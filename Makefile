@@ -287,7 +287,7 @@ elab: $(PF_ELAB_TARGETS)
 # run in CI.
 PF_PNR_PIECES ?= pf_sched pf_regs pf_ingress pf_ctx_store pf_demap pf_egress pf_pilot \
   pf_ffe_input pf_ffe_lane pf_ffe_desc_line pf_bps_dist pf_bps_argmin pf_rotate pf_cordic \
-  pf_adapt_cma pf_rotate_forward pf_foe_delay pf_bps_delay \
+  pf_adapt_cma pf_rotate_forward pf_bps_delay \
   pf_bps_desc_line pf_bps_window pf_bps_unwrap pf_bps_theta pf_bps_feed \
   pf_bps_rotate_1 pf_bps_rotate_2 pf_bps_rotate_3 pf_bps_rotate_4 \
   pf_bps_rotate_5 pf_bps_rotate_6 pf_bps_rotate_7 \
@@ -303,8 +303,6 @@ PF_PIECE_MODULE_pf_ffe_desc_line  := pf_desc_line
 PF_PIECE_PARAMS_pf_ffe_desc_line  := DEPTH=6
 PF_PIECE_MODULE_pf_rotate_forward := pf_rotate
 PF_PIECE_PARAMS_pf_rotate_forward := IN_W=15 OUT_W=12 FORWARD=1
-PF_PIECE_MODULE_pf_foe_delay      := pf_delay_ram
-PF_PIECE_PARAMS_pf_foe_delay      := WIDTH=384 LAG=25
 PF_PIECE_PARAMS_pf_bps_delay      := LAG=9
 PF_PIECE_MODULE_pf_bps_desc_line  := pf_desc_line
 PF_PIECE_PARAMS_pf_bps_desc_line  := DEPTH=16

@@ -1,4 +1,4 @@
-// Power-law frequency estimate and per-context phase ramp.
+// Derotation of a block by its context's applied frequency.
 module pf_foe
   import pf_pkg::*;
 (
@@ -14,203 +14,25 @@ module pf_foe
   `include "pf_assert.svh"
 
   // Stage of each step, counted in cycles from the input
-  localparam int unsigned V_AT = 1;  // first products, from the input registers
-  localparam int unsigned W_AT = V_AT + 3;  // w, pair rings
-  localparam int unsigned PILOT_AT = W_AT - 3;  // pilot lanes, ready for the lanes at W_AT
-  localparam int unsigned STAT_AT = V_AT + 6;  // q of every lane
-  localparam int unsigned SHIFT_AT = STAT_AT + 1;  // block statistic summed, average read
-  localparam int unsigned AVG_AT = SHIFT_AT + 1;  // per-context average loop
-  localparam int unsigned MEAN_AT = AVG_AT + 1;
-  localparam int unsigned CORDIC_LAT = CORDIC_ITERS + 1;
-  localparam int unsigned RAMP_AT = MEAN_AT + CORDIC_LAT;
-  localparam int unsigned PHASE_AT = RAMP_AT + 1;  // per-context phase loop
+  localparam int unsigned PHASE_AT = 1;  // ramp registered, per-context phase loop
   localparam int unsigned ROTATE_AT = PHASE_AT + 1;
-  localparam int unsigned SYM_LAG = ROTATE_AT - V_AT - 1;  // write to read, the read adds one
 
   `PF_STATIC_ASSERT(Latency, ROTATE_AT + ROTATE_LAT == LAT_FOE,
                     "FOE stages do not add up to LAT_FOE")
 
   // DESCRIPTOR LINE
-  logic v_valid;
-  logic [LEVEL_W-1:0] v_level;
-  pf_format_e v_next_format;
-  pf_format_e w_format;
-  pf_format_e mask_format;
-  logic [PERIOD_W-1:0] pilot_qp;
-  logic [PERIOD_W-1:0] pilot_pos;
-  logic [PERIOD_W-1:0] pilot_period;
-  logic pilot_locked;
-  logic shift_restart;
-  logic [CTX_W-1:0] shift_ctx;
-  logic [ALPHA_W-1:0] shift_alpha;
-  logic avg_valid;
-  logic [CTX_W-1:0] avg_ctx;
-  pf_format_e avg_format;
-  logic mean_valid;
-  logic ramp_foe_en;
-  pf_format_e ramp_format;
-  logic phase_valid;
-  logic phase_restart;
-  logic [CTX_W-1:0] phase_ctx;
+  pf_desc_t [LAT_FOE:0] stage_desc;
 
-  pf_foe_desc_line #(
-      .DEPTH   (LAT_FOE),
-      .V_AT    (V_AT),
-      .PILOT_AT(PILOT_AT),
-      .W_AT    (W_AT),
-      .SHIFT_AT(SHIFT_AT),
-      .AVG_AT  (AVG_AT),
-      .MEAN_AT (MEAN_AT),
-      .RAMP_AT (RAMP_AT),
-      .PHASE_AT(PHASE_AT)
+  pf_desc_line #(
+      .DEPTH(LAT_FOE)
   ) u_desc_line (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .desc_i         (desc_i),
-      .v_valid_o      (v_valid),
-      .v_level_o      (v_level),
-      .v_next_format_o(v_next_format),
-      .w_format_o     (w_format),
-      .mask_format_o  (mask_format),
-      .pilot_qp_o     (pilot_qp),
-      .pilot_pos_o    (pilot_pos),
-      .pilot_period_o (pilot_period),
-      .pilot_locked_o (pilot_locked),
-      .shift_restart_o(shift_restart),
-      .shift_ctx_o    (shift_ctx),
-      .shift_alpha_o  (shift_alpha),
-      .avg_valid_o    (avg_valid),
-      .avg_ctx_o      (avg_ctx),
-      .avg_format_o   (avg_format),
-      .mean_valid_o   (mean_valid),
-      .ramp_foe_en_o  (ramp_foe_en),
-      .ramp_format_o  (ramp_format),
-      .phase_valid_o  (phase_valid),
-      .phase_restart_o(phase_restart),
-      .phase_ctx_o    (phase_ctx),
-      .desc_o         (desc_o)
-  );
-
-  // INPUT REGISTERS
-  foe_factor_block_t y_q;
-  foe_factor_t [POLS-1:0] before_q;
-  cplx_t [POLS-1:0] before_value;
-  sym_block_t y_reg;
-
-  for (genvar o = 0; o < POLS; o++) begin : g_input_pol
-    assign before_value[o] = before_q[o].value;
-    for (genvar k = 0; k < P; k++) begin : g_input_lane
-      assign y_reg[o][k] = y_q[o][k].value;
-    end
-  end
-
-  pf_foe_input u_input (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .valid_i  (desc_i.valid),
-      .restart_i(desc_i.restart),
-      .ctx_i    (desc_i.ctx),
-      .y_i      (y_i),
-      .y_o      (y_q),
-      .before_o (before_q)
-  );
-
-  // RINGS
-  foe_ring_block_t ring;
-
-  pf_foe_rings u_rings (
-      .clk_i   (clk_i),
-      .level_i (v_level),
-      .y_i     (y_reg),
-      .before_i(before_value),
-      .ring_o  (ring)
-  );
-
-  // PILOT LANES
-  logic [P-1:0] pilot;
-
-  pf_foe_mask u_mask (
-      .clk_i      (clk_i),
-      .qp_i       (pilot_qp),
-      .frame_pos_i(pilot_pos),
-      .period_i   (pilot_period),
-      .locked_i   (pilot_locked),
-      .pilot_o    (pilot)
-  );
-
-  // STATISTIC TERMS
-  // Lane k pairs its symbol with lane k - 1, and lane 0 with the context's last symbol.
-  sym_block_t q;
-
-  for (genvar k = 0; k < P; k++) begin : g_lane
-    foe_factor_t [POLS-1:0] lane_y;
-    foe_earlier_t [POLS-1:0] earlier;
-    logic [POLS-1:0] lane_ring;
-    logic [POLS-1:0] earlier_ring;
-    cplx_t [POLS-1:0] lane_q;
-
-    for (genvar o = 0; o < POLS; o++) begin : g_pol
-      assign lane_y[o] = y_q[o][k];
-      assign lane_ring[o] = ring[o][k+1];
-      assign earlier_ring[o] = ring[o][k];
-      assign q[o][k] = lane_q[o];
-
-      if (k == 0) begin : g_first
-        assign earlier[o].re   = before_q[o].value.re;
-        assign earlier[o].sum  = before_q[o].sum;
-        assign earlier[o].diff = before_q[o].diff;
-      end else begin : g_rest
-        assign earlier[o].re   = y_q[o][k-1].value.re;
-        assign earlier[o].sum  = y_q[o][k-1].sum;
-        assign earlier[o].diff = y_q[o][k-1].diff;
-      end
-    end
-
-    pf_foe_lane u_lane (
-        .clk_i         (clk_i),
-        .input_format_i(desc_i.cfg.format),
-        .v_format_i    (v_next_format),
-        .w_format_i    (w_format),
-        .mask_format_i (mask_format),
-        .pilot_i       (pilot[k]),
-        .y_i           (lane_y),
-        .earlier_i     (earlier),
-        .ring_i        (lane_ring),
-        .earlier_ring_i(earlier_ring),
-        .q_o           (lane_q)
-    );
-  end
-
-  // AVERAGE
-  cordic_t mean_x;
-  cordic_t mean_y;
-  logic mean_zero;
-
-  pf_foe_average u_average (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .q_i            (q),
-      .shift_restart_i(shift_restart),
-      .shift_ctx_i    (shift_ctx),
-      .shift_alpha_i  (shift_alpha),
-      .avg_valid_i    (avg_valid),
-      .avg_ctx_i      (avg_ctx),
-      .avg_format_i   (avg_format),
-      .mean_valid_i   (mean_valid),
-      .mean_x_o       (mean_x),
-      .mean_y_o       (mean_y),
-      .zero_o         (mean_zero)
-  );
-
-  // ANGLE
-  phase_t angle;
-
-  pf_cordic u_cordic (
       .clk_i  (clk_i),
-      .x_i    (mean_x),
-      .y_i    (mean_y),
-      .angle_o(angle)
+      .rst_ni (rst_ni),
+      .desc_i (desc_i),
+      .stage_o(stage_desc)
   );
+
+  assign desc_o = stage_desc[LAT_FOE];
 
   // PHASE RAMP
   lane_phase_t phi;
@@ -218,30 +40,24 @@ module pf_foe
   pf_foe_ramp u_ramp (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .angle_i        (angle),
-      .zero_i         (mean_zero),
-      .ramp_foe_en_i  (ramp_foe_en),
-      .ramp_format_i  (ramp_format),
-      .phase_valid_i  (phase_valid),
-      .phase_restart_i(phase_restart),
-      .phase_ctx_i    (phase_ctx),
+      .freq_i         (desc_i.freq),
+      .foe_en_i       (desc_i.cfg.foe_en),
+      .phase_valid_i  (stage_desc[PHASE_AT].valid),
+      .phase_restart_i(stage_desc[PHASE_AT].restart),
+      .phase_ctx_i    (stage_desc[PHASE_AT].ctx),
       .phi_o          (phi),
       .phi_late_o     (phi_o)
   );
 
-  // SYMBOL DELAY
-  sym_block_t y_late;
+  // SYMBOL LINE
+  sym_block_t [ROTATE_AT:1] y_q;
 
-  pf_delay_ram #(
-      .WIDTH($bits(sym_block_t)),
-      .LAG  (SYM_LAG)
-  ) u_delay (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .we_i  (v_valid),
-      .data_i(y_reg),
-      .data_o(y_late)
-  );
+  always_ff @(posedge clk_i) begin
+    y_q[1] <= y_i;
+    for (int unsigned s = 2; s <= ROTATE_AT; s++) begin
+      y_q[s] <= y_q[s-1];
+    end
+  end
 
   // DEROTATION
   for (genvar o = 0; o < POLS; o++) begin : g_derot_pol
@@ -252,8 +68,8 @@ module pf_foe
           .FORWARD(1'b0)
       ) u_derot (
           .clk_i  (clk_i),
-          .re_i   (y_late[o][k].re),
-          .im_i   (y_late[o][k].im),
+          .re_i   (y_q[ROTATE_AT][o][k].re),
+          .im_i   (y_q[ROTATE_AT][o][k].im),
           .index_i(phi[k][PHASE_W-1-:LUT_W]),
           .re_o   (z_o[o][k].re),
           .im_o   (z_o[o][k].im)
@@ -262,15 +78,9 @@ module pf_foe
   end
 
   // CHECKS
-  logic frame_outside;  // a pilot or frame position past the pilot period
-
-  assign frame_outside = (desc_i.frame.qp >= desc_i.cfg.pilot_period) ||
-      (desc_i.frame_pos >= desc_i.cfg.pilot_period);
-
   `PF_ASSERT_KNOWN(ValidKnown, desc_i.valid)
   `PF_ASSERT_KNOWN_IF(InputKnown, {desc_i, y_i}, desc_i.valid)
   `PF_ASSERT_NEVER(ContextRange, desc_i.valid && (32'(desc_i.ctx) >= CONTEXTS))
-  `PF_ASSERT_NEVER(FrameRange, desc_i.valid && desc_i.frame.locked && frame_outside)
   `PF_ASSERT_KNOWN_IF(OutputKnown, {z_o, phi_o}, desc_o.valid)
 
 endmodule

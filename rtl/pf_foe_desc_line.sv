@@ -2,20 +2,18 @@
 module pf_foe_desc_line
   import pf_pkg::*;
 #(
-    parameter int unsigned DEPTH    = LAT_FOE,
+    parameter int unsigned DEPTH    = LAT_FOE_EST,
     parameter int unsigned V_AT     = 1,
     parameter int unsigned PILOT_AT = 1,
     parameter int unsigned W_AT     = 4,
     parameter int unsigned SHIFT_AT = 8,
     parameter int unsigned AVG_AT   = 9,
     parameter int unsigned MEAN_AT  = 10,
-    parameter int unsigned RAMP_AT  = 25,
-    parameter int unsigned PHASE_AT = 26
+    parameter int unsigned ANGLE_AT = 25
 ) (
     input logic clk_i,
     input logic rst_ni,
     input pf_desc_t desc_i,
-    output logic v_valid_o,
     output logic [LEVEL_W-1:0] v_level_o,
     output pf_format_e v_next_format_o,
     output pf_format_e w_format_o,
@@ -31,19 +29,16 @@ module pf_foe_desc_line
     output logic [CTX_W-1:0] avg_ctx_o,
     output pf_format_e avg_format_o,
     output logic mean_valid_o,
-    output logic ramp_foe_en_o,
-    output pf_format_e ramp_format_o,
-    output logic phase_valid_o,
-    output logic phase_restart_o,
-    output logic [CTX_W-1:0] phase_ctx_o,
-    output pf_desc_t desc_o
+    output pf_format_e angle_format_o,
+    output logic valid_o,
+    output logic [CTX_W-1:0] ctx_o
 );
 
   `include "pf_assert.svh"
 
   `PF_STATIC_ASSERT(
       Order,
-      (V_AT >= 1) && (W_AT > V_AT) && (PILOT_AT >= 1) && (PILOT_AT + 2 < SHIFT_AT) && (SHIFT_AT > W_AT + 2) && (AVG_AT > SHIFT_AT) && (MEAN_AT > AVG_AT) && (RAMP_AT > MEAN_AT) && (PHASE_AT > RAMP_AT) && (DEPTH > PHASE_AT),
+      (V_AT >= 1) && (W_AT > V_AT) && (PILOT_AT >= 1) && (PILOT_AT + 2 < SHIFT_AT) && (SHIFT_AT > W_AT + 2) && (AVG_AT > SHIFT_AT) && (MEAN_AT > AVG_AT) && (ANGLE_AT > MEAN_AT) && (DEPTH > ANGLE_AT),
       "descriptor taps out of order or past the line")
 
   // LINE
@@ -59,7 +54,6 @@ module pf_foe_desc_line
   );
 
   // FIRST PRODUCTS AND LANES
-  assign v_valid_o       = stage_desc[V_AT].valid;
   assign v_level_o       = stage_desc[V_AT].cfg.sym_level;
   assign v_next_format_o = stage_desc[V_AT+1].cfg.format;
   assign w_format_o      = stage_desc[W_AT].cfg.format;
@@ -80,13 +74,9 @@ module pf_foe_desc_line
   assign avg_format_o    = stage_desc[AVG_AT].cfg.format;
   assign mean_valid_o    = stage_desc[MEAN_AT].valid;
 
-  // PHASE RAMP
-  assign ramp_foe_en_o   = stage_desc[RAMP_AT].cfg.foe_en;
-  assign ramp_format_o   = stage_desc[RAMP_AT].cfg.format;
-  assign phase_valid_o   = stage_desc[PHASE_AT].valid;
-  assign phase_restart_o = stage_desc[PHASE_AT].restart;
-  assign phase_ctx_o     = stage_desc[PHASE_AT].ctx;
-
-  assign desc_o          = stage_desc[DEPTH];
+  // FREQUENCY
+  assign angle_format_o  = stage_desc[ANGLE_AT].cfg.format;
+  assign valid_o         = stage_desc[DEPTH].valid;
+  assign ctx_o           = stage_desc[DEPTH].ctx;
 
 endmodule

@@ -31,6 +31,7 @@ rtl/pf_foe_average.sv
 rtl/pf_foe_ramp.sv
 rtl/pf_foe_desc_line.sv
 rtl/pf_foe.sv
+rtl/pf_foe_est.sv
 rtl/pf_bps_decide.sv
 rtl/pf_bps_dist.sv
 rtl/pf_bps_argmin.sv
