@@ -1,4 +1,4 @@
-// Forms the equalizer errors, accumulates gradients per context and sends tap updates.
+// Forms the equalizer errors, accumulates gradients per context and sends period-end records.
 
 `include "pf_assert.svh"
 
@@ -16,8 +16,9 @@ module pf_adapt
     // phase search output
     input  pf_desc_t                   feed_desc_i,
     input  pf_dd_feed_t                feed_i,
-    // pilot unit, LAT_PILOT cycles after feed_desc_i
+    // pilot unit and frequency estimator, LAT_PILOT cycles after feed_desc_i
     input  pf_frame_t                  frame_i,
+    input  phase_t                     freq_i,
     // context store
     output pf_update_t                 update_o,
     output logic        [CONTEXTS-1:0] dd_mode_o
@@ -104,11 +105,13 @@ module pf_adapt
   logic [MU_W-1:0] mu;
   logic mu_half;
   logic mirror;
+  logic zero_delta;
   logic update_valid;
   logic [CTX_W-1:0] update_ctx;
   logic [GEN_W-1:0] update_gen;
   logic [SEQ_W-1:0] update_target;
   pf_frame_t update_frame;
+  phase_t update_freq;
 
   pf_adapt_ctrl #(
       .RINGS (RINGS),
@@ -119,6 +122,7 @@ module pf_adapt
       .desc_i         (feed_desc_i),
       .ring_radius_i  (ring_late),
       .frame_i        (frame_i),
+      .freq_i         (freq_i),
       .window_read_o  (window_read),
       .radius_o       (radius),
       .err_dd_o       (err_dd_choice),
@@ -132,11 +136,13 @@ module pf_adapt
       .mu_o           (mu),
       .mu_half_o      (mu_half),
       .mirror_o       (mirror),
+      .zero_delta_o   (zero_delta),
       .update_valid_o (update_valid),
       .update_ctx_o   (update_ctx),
       .update_gen_o   (update_gen),
       .update_target_o(update_target),
       .update_frame_o (update_frame),
+      .update_freq_o  (update_freq),
       .dd_mode_o      (dd_mode_o)
   );
 
@@ -214,21 +220,27 @@ module pf_adapt
       .mu_i     (mu),
       .mu_half_i(mu_half),
       .mirror_i (mirror),
+      .zero_i   (zero_delta),
       .delta_o  (update_delta)
   );
 
-  // UPDATE
+  // RECORD
   assign update_o = '{
           valid: update_valid,
           ctx: update_ctx,
           gen: update_gen,
           target: update_target,
+          freq: update_freq,
           frame: update_frame,
           delta: update_delta
       };
 
   // CHECKS
-  `PF_STATIC_ASSERT(UpdateInTime, UPDATE_AT <= UPDATE_DEADLINE, "update leaves after the deadline")
+  `PF_STATIC_ASSERT(UpdateInTime, UPDATE_AT <= UPDATE_DEADLINE, "record leaves after the deadline")
+  `PF_STATIC_ASSERT(RecordInputs, AT_PILOT + LAT_PILOT == AT_RECORD,
+                    "pilot state and estimate leave the pilot unit at another cycle")
+  `PF_STATIC_ASSERT(LanesAfterFfe, LANE_READ_AT > AT_FOE && WINDOW_READ_AT > AT_FFE,
+                    "delay line read ahead of its write")
   `PF_STATIC_ASSERT(DdAligned, ST_ERROR == DD_LAT, "decision-directed error latency changed")
   `PF_STATIC_ASSERT(RingAligned, ST_ERROR == RING_LAT && ST_RADII == 2,
                     "ring error latency changed")
@@ -262,7 +274,8 @@ module pf_adapt
              history_full |-> feed_desc_i.valid == $past(ffe_desc_i.valid, AT_PILOT - AT_FFE)
              && (!feed_desc_i.valid || feed_desc_i == $past(ffe_desc_i, AT_PILOT - AT_FFE)))
 
-  // The update of a block leaves UPDATE_AT cycles after its issue.
+  // The record of a block leaves UPDATE_AT cycles after its issue, with a
+  // zero delta when the block's adapt_en is clear.
   logic [CTX_W+GEN_W+SEQ_W:0] issue_key;
   logic [CTX_W+GEN_W+SEQ_W:0] update_key;
 
@@ -272,6 +285,8 @@ module pf_adapt
   assign update_key = {update_o.valid, update_o.ctx, update_o.gen, update_o.target};
 
   `PF_ASSERT(UpdateDeadline, update_o.valid |-> $past(issue_key, UPDATE_AT - AT_FFE) == update_key)
+  `PF_ASSERT(IdleRecordZero, update_o.valid && !$past(ffe_desc_i.cfg.adapt_en, UPDATE_AT - AT_FFE)
+                             |-> update_o.delta == '0)
   `PF_ASSERT(WindowReadAligned, history_full |-> window_read == $past
                                 (ffe_desc_i.valid, WINDOW_DELAY))
   /* verilator lint_on TICKCOUNT */

@@ -1,4 +1,4 @@
-// Steers the adaptation pipeline: period ends, modes, radii, error choice, step size and update header.
+// Steers the adaptation pipeline: period ends, modes, radii, error choice, step size and record header.
 
 `include "pf_assert.svh"
 
@@ -13,6 +13,7 @@ module pf_adapt_ctrl
     input  pf_desc_t                             desc_i,           // phase search output, cycle 0
     input  logic      [   RINGS-1:0][RING_W-1:0] ring_radius_i,    // the block's rings, cycle 0
     input  pf_frame_t                            frame_i,          // pilot state after the block
+    input  phase_t                               freq_i,           // estimate after the block
     // delay lines
     output logic                                 window_read_o,
     // ring errors
@@ -31,12 +32,14 @@ module pf_adapt_ctrl
     output logic      [    MU_W-1:0]             mu_o,             // with the gradient sums
     output logic                                 mu_half_o,
     output logic                                 mirror_o,         // three cycles after mu_o
-    // update header, with the step's delta
+    output logic                                 zero_delta_o,     // with mirror_o
+    // record header, with the step's delta
     output logic                                 update_valid_o,
     output logic      [   CTX_W-1:0]             update_ctx_o,
     output logic      [   GEN_W-1:0]             update_gen_o,
     output logic      [   SEQ_W-1:0]             update_target_o,
     output pf_frame_t                            update_frame_o,
+    output phase_t                               update_freq_o,
     // context store
     output logic      [CONTEXTS-1:0]             dd_mode_o
 );
@@ -220,6 +223,7 @@ module pf_adapt_ctrl
   logic [MU_W-1:0] mu_q;
   logic mu_half_q;
   logic mirror_q;
+  logic zero_delta_q;
 
   always_ff @(posedge clk_i) begin
     mu_q <= dd_q[ST_SUM-1] ? stage_desc[ST_SUM-1].cfg.mu_dd : stage_desc[ST_SUM-1].cfg.mu_cma;
@@ -232,28 +236,42 @@ module pf_adapt_ctrl
   assign mu_half_o = mu_half_q;
   assign mirror_o  = mirror_q;
 
-  // FRAME STATE
-  // The pilot unit's state after the block's last lane travels beside the
-  // descriptor, so that the update of the block ending a period carries it.
-  pf_frame_t [ST_DELTA:ST_FRAME+1] frame_q;
-
+  // A period that ends with adapt_en clear still sends its record, with a
+  // zero delta. Only the adapt_en of the period's last block counts.
   always_ff @(posedge clk_i) begin
-    frame_q[ST_FRAME+1] <= frame_i;
-    frame_q[ST_DELTA:ST_FRAME+2] <= frame_q[ST_DELTA-1:ST_FRAME+1];
+    zero_delta_q <= !stage_desc[ST_DELTA-1].cfg.adapt_en;
   end
 
-  // UPDATE
+  assign zero_delta_o = zero_delta_q;
+
+  // FRAME STATE AND ESTIMATE
+  // The pilot unit's state and the frequency estimate after the block travel
+  // beside the descriptor, so that the record of the block ending a period
+  // carries them.
+  typedef struct packed {
+    phase_t freq;
+    pf_frame_t frame;
+  } after_t;
+
+  after_t [ST_DELTA:ST_FRAME+1] after_q;
+
+  always_ff @(posedge clk_i) begin
+    after_q[ST_FRAME+1] <= '{freq: freq_i, frame: frame_i};
+    after_q[ST_DELTA:ST_FRAME+2] <= after_q[ST_DELTA-1:ST_FRAME+1];
+  end
+
+  // RECORD
   logic update_valid_q;
   logic [CTX_W-1:0] update_ctx_q;
   logic [GEN_W-1:0] update_gen_q;
   logic [SEQ_W-1:0] update_target_q;
-  pf_frame_t update_frame_q;
+  after_t update_after_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       update_valid_q <= 1'b0;
     end else begin
-      update_valid_q <= stage_desc[ST_DELTA].valid && ends_q[ST_DELTA] && stage_desc[ST_DELTA].cfg.adapt_en;
+      update_valid_q <= stage_desc[ST_DELTA].valid && ends_q[ST_DELTA];
     end
   end
 
@@ -261,14 +279,15 @@ module pf_adapt_ctrl
     update_ctx_q <= stage_desc[ST_DELTA].ctx;
     update_gen_q <= stage_desc[ST_DELTA].gen;
     update_target_q <= stage_desc[ST_DELTA].seq + SEQ_W'(stage_desc[ST_DELTA].cfg.delay);
-    update_frame_q <= frame_q[ST_DELTA];
+    update_after_q <= after_q[ST_DELTA];
   end
 
   assign update_valid_o  = update_valid_q;
   assign update_ctx_o    = update_ctx_q;
   assign update_gen_o    = update_gen_q;
   assign update_target_o = update_target_q;
-  assign update_frame_o  = update_frame_q;
+  assign update_frame_o  = update_after_q.frame;
+  assign update_freq_o   = update_after_q.freq;
 
   // CHECKS
   `PF_STATIC_ASSERT(ErrorAfterMode, ST_ERROR > ST_MODE, "error choice ahead of the mode")
@@ -276,10 +295,11 @@ module pf_adapt_ctrl
                     "step size ahead of the mode")
   `PF_STATIC_ASSERT(ReadAhead, ST_READ + 1 == ST_CONTRIB, "forwarding covers one cycle only")
   `PF_STATIC_ASSERT(FrameAhead, ST_FRAME + 1 < ST_DELTA,
-                    "frame state arrives after the update is formed")
+                    "pilot state arrives after the record is formed")
   `PF_STATIC_ASSERT(RingFits, RING_W >= RADIUS_W, "ring radius narrower than the CMA radius")
 
   `PF_ASSERT_KNOWN(UpdateValidKnown, update_valid_o)
+  `PF_ASSERT_KNOWN_IF(ZeroDeltaKnown, zero_delta_q, stage_desc[ST_DELTA].valid)
   `PF_ASSERT(OneMode, stage_desc[ST_MODE].valid |-> $onehot({cma_q[ST_MODE], rde_q[ST_MODE],
                                                              dd_q[ST_MODE]}))
   `PF_ASSERT_KNOWN_IF(RingKnown, ring_radius_i, desc_i.valid)
@@ -295,7 +315,7 @@ module pf_adapt_ctrl
              stage_desc[ST_COUNT].valid && !stage_desc[ST_COUNT].cfg.adapt_en |-> count_kept)
 
   // Blocks counted since the last period end, checked against the period ends
-  // found from the sequence numbers, so every period yields at most one update
+  // found from the sequence numbers, so every period yields exactly one record
   // and every block takes the mode of the first block of its period.
   logic [CONTEXTS-1:0][MASK_W:0] period_blocks_q;
   logic [MASK_W:0] period_blocks;
@@ -326,7 +346,8 @@ module pf_adapt_ctrl
 
   `PF_ASSERT(OneUpdatePerPeriod,
              stage_desc[ST_DELTA].valid |-> ends_q[ST_DELTA] == (period_blocks == period_length))
-  `PF_ASSERT(UpdateAtPeriodEnd, update_valid_q |-> $past(ends_q[ST_DELTA]))
+  `PF_ASSERT(RecordAtPeriodEnd, update_valid_q == $past
+             (stage_desc[ST_DELTA].valid && ends_q[ST_DELTA]))
   `PF_ASSERT(OneModePerPeriod,
              stage_desc[ST_DELTA].valid && (period_blocks != (MASK_W + 1)'(1)) |-> mode_kept)
 `endif

@@ -5,8 +5,8 @@
 module pf_adapt_delay
   import pf_pkg::*;
 #(
-    parameter int unsigned WINDOW_DELAY = 58,  // FFE input to window read
-    parameter int unsigned LANE_DELAY   = 45,  // FFE output to lane read
+    parameter int unsigned WINDOW_DELAY = 33,  // FFE input to window read
+    parameter int unsigned LANE_DELAY   = 20,  // FFE output to lane read
     parameter int unsigned RADII_W      = 57   // ring radii of the block
 ) (
     input logic clk_i,

@@ -11,6 +11,7 @@ module pf_adapt_step
     input logic [MU_W-1:0] mu_i,  // with sum_re_i
     input logic mu_half_i,  // step 1.5 * 2**-mu_i, with sum_re_i
     input logic mirror_i,  // three cycles after sum_re_i
+    input logic zero_i,  // zero update, with mirror_i
     output tap_store_t delta_o  // four cycles after sum_re_i
 );
 
@@ -168,7 +169,7 @@ module pf_adapt_step
   end
 
   always_ff @(posedge clk_i) begin
-    delta_out_q <= delta_out;
+    delta_out_q <= zero_i ? '0 : delta_out;
   end
 
   assign delta_o = delta_out_q;

@@ -1,4 +1,4 @@
-// Self-checking unit testbench of the adaptation engine against the tap update rules.
+// Self-checking unit testbench of the adaptation engine against the period-end record rules.
 
 module pf_adapt_tb;
   import pf_pkg::*;
@@ -12,13 +12,14 @@ module pf_adapt_tb;
   localparam int LargestPeriod = 1 << UPD_LOG2_MAX;  // blocks
   localparam int LargestSpacing = 3;  // cycles between its blocks, at most
   localparam int ScriptedLog2[2] = '{2, 3};
-  localparam int ScriptedPeriods = 17;  // over both generations of a run
+  localparam int ScriptedPeriods = 25;  // over the three generations of a run
+  localparam bit AdaptPattern[8] = '{1, 0, 0, 1, 0, 1, 1, 0};  // adapt_en per period
   localparam int ScriptedSpacing = 3;
   localparam int MaxCycles = RandomBlocks + MaxDistance * MaxDistance * DistanceRepeats
       + LargestRuns * LargestPeriod * LargestSpacing
-      + 2 * ScriptedPeriods * (1 << ScriptedLog2[1]) * ScriptedSpacing + 12 * Drain;
+      + 2 * ScriptedPeriods * (1 << ScriptedLog2[1]) * ScriptedSpacing + 14 * Drain;
   localparam int WatchdogCycles = MaxCycles + 400;
-  localparam int Lead = AT_PILOT + 1;  // cycles from issue to the last input of a block
+  localparam int Lead = AT_RECORD + 1;  // cycles from issue to the last input of a block
 
   localparam int ModeCma = 0;
   localparam int ModeRde = 1;
@@ -46,6 +47,7 @@ module pf_adapt_tb;
   pf_dd_feed_t feed;
   pf_update_t update;
   pf_frame_t frame;
+  phase_t freq;
   logic [CONTEXTS-1:0] past_cma;
 
   pf_adapt u_dut (
@@ -58,6 +60,7 @@ module pf_adapt_tb;
       .feed_desc_i(feed_desc),
       .feed_i     (feed),
       .frame_i    (frame),
+      .freq_i     (freq),
       .update_o   (update),
       .dd_mode_o  (past_cma)
   );
@@ -106,6 +109,11 @@ module pf_adapt_tb;
   int kept_rde;  // blocks whose own rde differs from their period's
   int kept_cma;  // blocks whose own cma_periods would give another mode
   int resumed_in_cma;  // CMA updates after more than cma_periods periods with adapt_en clear
+  int idle_records;  // adapt_en clear at the period end
+  int idle_discarded;  // of those, with a nonzero gradient left in the bank
+  int adapt_switched_on;  // period ends whose adapt_en differs from the previous one's
+  int adapt_switched_off;
+  int longest_record;  // cycles from issue
 
   // ERRORS
   // Radius-directed error with the nearest ring, the smaller on a tie. With
@@ -178,6 +186,8 @@ module pf_adapt_tb;
     bit held;  // no random restart or setting change
     bit clipped;  // largest inputs and outputs
     bit restart_next;
+    bit last_adapt;  // adapt_en of the last period end
+    bit any_end;  // a period of this generation has ended
     pf_cfg_t cfg;
     longint g_re[POLS][POLS][TAPS];
     longint g_im[POLS][POLS][TAPS];
@@ -197,6 +207,8 @@ module pf_adapt_tb;
   ext_block_t ext_at[MaxCycles + Lead];
   sym_block_t y_at[MaxCycles + Lead];
   pf_dd_feed_t feed_at[MaxCycles + Lead];
+  pf_frame_t frame_at[MaxCycles + Lead];
+  phase_t freq_at[MaxCycles + Lead];
   int issued;
   int cycles_used;
 
@@ -259,15 +271,36 @@ module pf_adapt_tb;
     cfg.cma_periods = CMA_PERIODS_W'(rand_range(0, 3));
     cfg.cma_radius = RADIUS_W'((rand32() % 8 == 0) ? rand32() : 32'(rand_range(0, 2000)));
     cfg.sym_level = LEVEL_W'((rand32() % 8 == 0) ? rand32() : 32'(rand_range(1, 300)));
+    cfg.foe_en = rand32() % 2 == 0;
+  endtask
+
+  // A share whose update delay the period length covers, U * PENDING >= D
+  function automatic int legal_groups(input int upd_log2);
+    int most;
+    most = (PENDING << upd_log2) / UPDATE_PERIODS;
+    if (most > GROUPS) most = GROUPS;
+    return rand_range(1, most);
+  endfunction
+
+  // The shortest period that a share allows
+  function automatic int shortest_log2(input int groups);
+    int upd_log2;
+    upd_log2 = 0;
+    while ((PENDING << upd_log2) < int'(update_delay(SHARE_W'(groups)))) upd_log2++;
+    return upd_log2;
+  endfunction
+
+  task automatic set_share(inout pf_cfg_t cfg, input int groups);
+    cfg.groups = SHARE_W'(groups);
+    cfg.delay  = DELAY_W'(update_delay(cfg.groups));
   endtask
 
   task automatic new_generation(input int ctx);
     pf_cfg_t cfg;
     cfg = CFG_RESET;
     cfg.format = pf_format_e'(rand32() % 4);
-    cfg.upd_log2 = UPD_LOG2_W'(rand_range(0, 3));
-    cfg.groups = SHARE_W'(rand_range(1, 8));
-    cfg.delay = DELAY_W'(8 * int'(cfg.groups));
+    set_share(cfg, rand_range(1, GROUPS));
+    cfg.upd_log2 = UPD_LOG2_W'(rand_range(shortest_log2(int'(cfg.groups)), 3));
     new_settings(cfg);
     context_state[ctx].cfg = cfg;
     context_state[ctx].gen = (context_state[ctx].gen + 1) % (1 << GEN_W);
@@ -275,6 +308,7 @@ module pf_adapt_tb;
     context_state[ctx].restart_seq = context_state[ctx].seq;
     context_state[ctx].periods = 0;
     context_state[ctx].idle_periods = 0;
+    context_state[ctx].any_end = 1'b0;
     for (int o = 0; o < POLS; o++) begin
       for (int i = 0; i < POLS; i++) begin
         for (int t = 0; t < TAPS; t++) begin
@@ -290,6 +324,7 @@ module pf_adapt_tb;
   task automatic largest_generation(input int ctx);
     new_generation(ctx);
     context_state[ctx].cfg.upd_log2 = UPD_LOG2_W'(UPD_LOG2_MAX);
+    set_share(context_state[ctx].cfg, legal_groups(UPD_LOG2_MAX));
     context_state[ctx].cfg.cma_periods = CMA_PERIODS_W'(1);
     context_state[ctx].cfg.cma_radius = '0;
     context_state[ctx].cfg.adapt_en = 1'b1;
@@ -303,6 +338,7 @@ module pf_adapt_tb;
                                      input bit rde, input bit adapt_en);
     new_generation(ctx);
     context_state[ctx].cfg.upd_log2 = UPD_LOG2_W'(upd_log2);
+    set_share(context_state[ctx].cfg, legal_groups(upd_log2));
     context_state[ctx].cfg.cma_periods = CMA_PERIODS_W'(cma_periods);
     context_state[ctx].cfg.rde = rde;
     context_state[ctx].cfg.adapt_en = adapt_en;
@@ -375,6 +411,8 @@ module pf_adapt_tb;
         feed_at[cycle].theta[o][a] = phase_t'(rand32());
       end
     end
+    frame_at[cycle] = pf_frame_t'(rand32());
+    freq_at[cycle] = phase_t'(rand32());
 
     // Mode of the period, decided at its first block
     n = (context_state[ctx].seq - context_state[ctx].restart_seq + (1 << SEQ_W)) % (1 << SEQ_W);
@@ -429,8 +467,16 @@ module pf_adapt_tb;
       end
     end
 
-    // Period end, counted only with adapt_en set
+    // Period end, counted only with adapt_en set, and a record either way
     if ((n + 1) % (1 << cfg.upd_log2) == 0) begin
+      bit gradient_left;
+      gradient_left = 1'b0;
+      if (context_state[ctx].any_end && context_state[ctx].last_adapt != cfg.adapt_en) begin
+        if (cfg.adapt_en) adapt_switched_on++;
+        else adapt_switched_off++;
+      end
+      context_state[ctx].any_end = 1'b1;
+      context_state[ctx].last_adapt = cfg.adapt_en;
       if (!cfg.adapt_en) begin
         context_state[ctx].idle_periods++;
       end else begin
@@ -451,21 +497,26 @@ module pf_adapt_tb;
             if (-g_re > largest_gradient) largest_gradient = -g_re;
             if (g_im > largest_gradient) largest_gradient = g_im;
             if (-g_im > largest_gradient) largest_gradient = -g_im;
+            if (g_re != 0 || g_im != 0) gradient_left = 1'b1;
           end
         end
       end
-      if (cfg.adapt_en) begin
+      result = '0;
+      result.valid = 1'b1;
+      result.ctx = CTX_W'(ctx);
+      result.gen = desc.gen;
+      result.target = SEQ_W'(desc.seq + SEQ_W'(cfg.delay));
+      result.frame = frame_at[cycle];
+      result.freq = freq_at[cycle];
+      if (!cfg.adapt_en) begin
+        idle_records++;
+        if (gradient_left) idle_discarded++;
+      end else begin
         int mu;
         bit half;
         mu   = (mode == ModeDd) ? int'(cfg.mu_dd) : int'(cfg.mu_cma);
         half = (mode == ModeDd) ? cfg.mu_dd_half : cfg.mu_cma_half;
         if (half) half_updates[mode]++;
-        result = '0;
-        result.valid = 1'b1;
-        result.ctx = CTX_W'(ctx);
-        result.gen = desc.gen;
-        result.target = SEQ_W'(desc.seq + SEQ_W'(cfg.delay));
-        result.frame = frame_of(desc);
         for (int o = 0; o < POLS; o++) begin
           for (int i = 0; i < POLS; i++) begin
             for (int t = 0; t < TAPS; t++) begin
@@ -488,8 +539,8 @@ module pf_adapt_tb;
         end
         updates_by_mode[mode]++;
         if (cfg.format == FMT_BPSK && mode != ModeCma) bpsk_updates_past_cma++;
-        expected.push_back('{issue: cycle, update: result});
       end
+      expected.push_back('{issue: cycle, update: result});
       for (int o = 0; o < POLS; o++) begin
         for (int i = 0; i < POLS; i++) begin
           for (int t = 0; t < TAPS; t++) begin
@@ -538,6 +589,7 @@ module pf_adapt_tb;
   // cma_periods, each of which must wait for the next period, and clears
   // adapt_en. The second starts with adapt_en clear, runs more than
   // cma_periods periods and then sets it, so its first updates are CMA.
+  // The third switches adapt_en at period starts only.
   task automatic scripted_run(inout int cycle, input int focus, input int upd_log2);
     int length;
     int middle;
@@ -559,6 +611,13 @@ module pf_adapt_tb;
     for (int n = 0; n < 10 * length; n++) begin
       if (n == 6 * length) end_phase(cycle);
       if (n == 6 * length + middle) context_state[focus].cfg.adapt_en = 1'b1;
+      scripted_block(cycle, focus);
+    end
+    end_phase(cycle);
+
+    scripted_generation(focus, upd_log2, 1, 1'b0, AdaptPattern[0]);
+    for (int n = 0; n < $size(AdaptPattern) * length; n++) begin
+      if (n % length == 0) context_state[focus].cfg.adapt_en = AdaptPattern[n/length];
       scripted_block(cycle, focus);
     end
     end_phase(cycle);
@@ -606,14 +665,6 @@ module pf_adapt_tb;
     cycles_used = cycle;
   endtask
 
-  // Frame state of a block, any value that differs from block to block
-  function automatic pf_frame_t frame_of(input pf_desc_t desc);
-    pf_frame_t result;
-    result.locked = desc.seq[0] ^ desc.seq[3] ^ desc.ctx[0];
-    result.qp = PERIOD_W'(desc.seq * 16'd37 + 16'(desc.ctx));
-    return result;
-  endfunction
-
   // RUN
   int checks;
 
@@ -621,23 +672,28 @@ module pf_adapt_tb;
     expected_t head;
     if (!update.valid) begin
       if (expected.size() > 0 && cycle - expected[0].issue > int'(UPDATE_DEADLINE)) begin
-        $fatal(1, "cycle %0d: update of the block issued at %0d missed the deadline", cycle,
+        $fatal(1, "cycle %0d: record of the block issued at %0d missed the deadline", cycle,
                expected[0].issue);
       end
       return;
     end
-    if (expected.size() == 0) $fatal(1, "cycle %0d: unexpected update", cycle);
+    if (expected.size() == 0) $fatal(1, "cycle %0d: unexpected record", cycle);
     head = expected.pop_front();
     if (cycle - head.issue > int'(UPDATE_DEADLINE)) begin
-      $fatal(1, "cycle %0d: update of the block issued at %0d is late", cycle, head.issue);
+      $fatal(1, "cycle %0d: record of the block issued at %0d is late", cycle, head.issue);
     end
+    if (cycle - head.issue > longest_record) longest_record = cycle - head.issue;
     if (update.frame !== head.update.frame) begin
-      $fatal(1, "cycle %0d: update frame state (%0d, %0d), expected (%0d, %0d)", cycle,
+      $fatal(1, "cycle %0d: record frame state (%0d, %0d), expected (%0d, %0d)", cycle,
              update.frame.locked, update.frame.qp, head.update.frame.locked, head.update.frame.qp);
+    end
+    if (update.freq !== head.update.freq) begin
+      $fatal(1, "cycle %0d: record frequency %0d, expected %0d of the block issued at %0d", cycle,
+             update.freq, head.update.freq, head.issue);
     end
     if (update.ctx !== head.update.ctx || update.gen !== head.update.gen
         || update.target !== head.update.target) begin
-      $fatal(1, "cycle %0d: update header (%0d, %0d, %0d), expected (%0d, %0d, %0d)", cycle,
+      $fatal(1, "cycle %0d: record header (%0d, %0d, %0d), expected (%0d, %0d, %0d)", cycle,
              update.ctx, update.gen, update.target, head.update.ctx, head.update.gen,
              head.update.target);
     end
@@ -659,7 +715,7 @@ module pf_adapt_tb;
           end
         end
       end
-      $fatal(1, "cycle %0d: update of context %0d issued at %0d differs", cycle, head.update.ctx,
+      $fatal(1, "cycle %0d: record of context %0d issued at %0d differs", cycle, head.update.ctx,
              head.issue);
     end
     checks++;
@@ -695,6 +751,7 @@ module pf_adapt_tb;
     feed_desc = '0;
     feed = '0;
     frame = '0;
+    freq = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     for (int cycle = 0; cycle < cycles_used + Lead + UPDATE_DEADLINE; cycle++) begin
@@ -720,18 +777,29 @@ module pf_adapt_tb;
         feed_desc = desc_at[cycle-AT_PILOT];
         feed = feed_at[cycle-AT_PILOT];
       end
-      // The pilot state that a block leaves behind arrives LAT_PILOT cycles after its feed
-      frame = '0;
-      if (cycle >= AT_DEMAP && cycle - AT_DEMAP < cycles_used && desc_at[cycle-AT_DEMAP].valid) begin
-        frame = frame_of(desc_at[cycle-AT_DEMAP]);
+      // The pilot state and the estimate after a block arrive LAT_PILOT cycles
+      // after its feed. Other cycles carry noise, which no record may take.
+      frame = pf_frame_t'(rand32());
+      freq  = phase_t'(rand32());
+      if (cycle >= AT_RECORD && cycle - AT_RECORD < cycles_used
+          && desc_at[cycle-AT_RECORD].valid) begin
+        frame = frame_at[cycle-AT_RECORD];
+        freq  = freq_at[cycle-AT_RECORD];
       end
     end
     if (drain_ends.size() != 0) $fatal(1, "%0d drain checks never ran", drain_ends.size());
-    if (expected.size() != 0) $fatal(1, "%0d updates never arrived", expected.size());
+    if (expected.size() != 0) $fatal(1, "%0d records never arrived", expected.size());
 
-    $display("adapt: %0d blocks, %0d updates (CMA %0d, RDE %0d, DD %0d), %0d past CMA on DP-BPSK",
-             issued, checks, updates_by_mode[ModeCma], updates_by_mode[ModeRde],
-             updates_by_mode[ModeDd], bpsk_updates_past_cma);
+    $display(
+        "adapt: %0d blocks, %0d records, updates CMA %0d, RDE %0d, DD %0d, %0d past CMA on DP-BPSK",
+        issued, checks, updates_by_mode[ModeCma], updates_by_mode[ModeRde],
+        updates_by_mode[ModeDd], bpsk_updates_past_cma);
+    $display("adapt: %0d records with adapt_en clear, %0d of them dropped a gradient",
+             idle_records, idle_discarded);
+    $display("adapt: adapt_en switched on %0d and off %0d times between period ends",
+             adapt_switched_on, adapt_switched_off);
+    $display("adapt: latest record %0d cycles after issue, deadline %0d", longest_record,
+             UPDATE_DEADLINE);
     $display("adapt: ring ties %0d and %0d, rings chosen %0d %0d %0d", ties[0], ties[1], chosen[0],
              chosen[1], chosen[2]);
     $display("adapt: %0d saturated and %0d wide errors, half steps (CMA %0d, RDE %0d, DD %0d)",
@@ -758,6 +826,10 @@ module pf_adapt_tb;
       $fatal(1, "no commit of rde or cma_periods inside a period");
     end
     if (resumed_in_cma == 0) $fatal(1, "adapt_en was never set after its CMA periods had passed");
+    if (idle_discarded == 0) $fatal(1, "no record with adapt_en clear dropped a gradient");
+    if (adapt_switched_on == 0 || adapt_switched_off == 0) begin
+      $fatal(1, "adapt_en was never switched between period ends");
+    end
     $display("PASS");
     $finish;
   end
