@@ -215,7 +215,7 @@ module pf_egress
   assign tuser_in = {desc_i.restart, lock_i, desc_i.epoch, desc_i.seq, count_i};
 
   logic unused_cfg;
-  assign unused_cfg = ^{desc_i.frame, desc_i.frame_pos, desc_i.cfg};
+  assign unused_cfg = ^{desc_i.frame, desc_i.frame_pos, desc_i.freq, desc_i.cfg};
 
   // Entries and the RAM are written on every arrival with room, stale or not,
   // to keep the generation compare off the write enables. A stale arrival

@@ -236,6 +236,9 @@ module pf_engine
   // CARRIER RECOVERY
   pf_desc_t bps_desc;
   sym_block_t foe_out;
+  logic estimate_valid;
+  logic [CTX_W-1:0] estimate_ctx;
+  phase_t estimate;
   lane_phase_t foe_phase;
   pf_desc_t pilot_desc;
   sym_block_t bps_out;
@@ -252,6 +255,16 @@ module pf_engine
       .desc_o(bps_desc),
       .z_o   (foe_out),
       .phi_o (foe_phase)
+  );
+
+  pf_foe_est u_foe_est (
+      .clk_i  (clk_i),
+      .rst_ni (rst_n),
+      .desc_i (foe_desc),
+      .y_i    (ffe_out),
+      .valid_o(estimate_valid),
+      .ctx_o  (estimate_ctx),
+      .freq_o (estimate)
   );
 
   pf_bps u_bps (
@@ -275,6 +288,7 @@ module pf_engine
       .feed_desc_i(pilot_desc),
       .feed_i     (feed),
       .frame_i    (frame),
+      .freq_i     (estimate),
       .update_o   (update),
       .dd_mode_o  (dd_mode)
   );
@@ -361,6 +375,9 @@ module pf_engine
       FrameAligned,
       frame_valid == pilot_valid_line_q[LAT_PILOT-1] && (!frame_valid || frame_ctx == $past
       (pilot_desc.ctx, LAT_PILOT)), clk_i, !rst_n)
+  `PF_ASSERT_AT(EstimateAligned,
+                estimate_valid == frame_valid && (!frame_valid || estimate_ctx == frame_ctx),
+                clk_i, !rst_n)
   `PF_ASSERT_KNOWN(EgressValidKnown, m_axis_tvalid_o)
   `PF_ASSERT_KNOWN(IrqKnown, irq_o)
 
