@@ -79,7 +79,7 @@ int main(int argc, char** argv) {
     return 1;
   }
   if (!cfg.update_legal()) {
-    std::fprintf(stderr, "FAIL: %d updates of period %d blocks do not cover D = %d blocks\n", kPending,
+    std::fprintf(stderr, "FAIL: %d records of period %d blocks do not cover D = %d blocks\n", kPending,
                  1 << cfg.upd_log2, cfg.delay());
     return 1;
   }

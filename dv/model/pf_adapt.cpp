@@ -107,16 +107,17 @@ bool Adapt::process(const Config& cfg, int64_t n, const Block& ext, const SymBlo
 
   // PERIOD END
   if ((n + 1) % period != 0) return false;
-  const bool formed = cfg.adapt_en;
-  if (formed) {
+  if (cfg.adapt_en) {
     updates_ = std::min<int64_t>(updates_ + 1, MAX_UPDATES);
     const bool decision = block_mode == DECISION;
     const int mu = decision ? cfg.mu_dd : cfg.mu_cma;
     const bool half = decision ? cfg.mu_dd_half : cfg.mu_cma_half;
     form(orthogonal, mu, half, delta);
+  } else {
+    delta = TapSet(taps);
   }
   gradient_ = TapSet(taps);
-  return formed;
+  return true;
 }
 
 void Adapt::form(bool orthogonal, int mu, bool half, TapSet& delta) const {

@@ -22,10 +22,11 @@ class Adapt {
   // Mode that a period starting with a block of cfg would take
   Mode next_mode(const Config& cfg) const;
   Mode mode() const { return mode_; }  // of the period of the last block
-  int updates_formed() const { return static_cast<int>(updates_); }
+  int updates_formed() const { return static_cast<int>(updates_); }  // with adapt_en, the CMA count
   bool last_past_cma() const { return mode_ != CMA; }
 
-  // Accumulates block n and returns true with the update when n ends a period
+  // Accumulates block n and returns true with the update when n ends a period, a zero update
+  // when adapt_en is clear
   bool process(const Config& cfg, int64_t n, const Block& ext, const SymBlock& y, const SymBlock& s,
                const SymBlock& d, const std::vector<std::vector<int64_t>>& theta, TapSet& delta);
 

@@ -102,8 +102,8 @@ inline int sector(int format, const Cplx& z) {
 }
 
 // UPDATE LOOP
-constexpr int kUpdateRounds = 3;  // R
-constexpr int kPending = 8;       // formed updates waiting per context
+constexpr int kUpdatePeriods = 6;  // M in D = M*groups
+constexpr int kPending = 8;        // records waiting per context
 
 struct Config {
   int format = FMT_QPSK;
@@ -125,11 +125,11 @@ struct Config {
   int foe_en = 1;
 
   static Config decode(uint32_t cfg0, uint32_t cfg1, uint32_t cfg2, uint32_t cfg3);
-  int delay() const { return 4 * kUpdateRounds * groups; }
+  int delay() const { return kUpdatePeriods * groups; }
   bool update_legal() const { return (kPending << upd_log2) >= delay(); }
 };
 
-// Pilot state that a tap update carries to the frequency estimate
+// Pilot state that a record carries to the frequency estimate
 struct FrameState {
   bool locked = false;
   int position = 0;  // qp

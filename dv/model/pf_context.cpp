@@ -12,6 +12,7 @@ void Context::restart(int64_t seq) {
   bps_.restart();
   pilot_.restart();
   started_ = true;
+  record_formed_ = false;
   blocks_ = 0;
   next_seq_ = wrap16(seq);
 }
@@ -31,32 +32,36 @@ Block Context::unpack(const Params& params, const uint32_t* words) {
 }
 
 void Context::process(const Config& cfg, int64_t seq, const Block& in) {
-  // The block index runs on past 2^16 so that update targets never wrap.
+  // The block index runs on past 2^16 so that record targets never wrap.
   const int64_t n = blocks_++;
   next_seq_ = wrap16(seq + 1);
 
-  // FFE WITH DUE UPDATES
+  // FFE WITH DUE RECORDS
   Block ext;
   ffe_.apply_due(n);
   ffe_.filter(in, ext, y_);
 
   // CARRIER RECOVERY
-  std::vector<int64_t> phi;
-  const SymBlock z = foe_.process(cfg, n, ffe_.frame(), y_, phi);
+  // The estimate of this block only reaches the ramp through its record, D blocks later.
+  foe_.estimate(cfg, n, ffe_.frame(), y_);
+  z_ = foe_.derotate(cfg, ffe_.frequency(), y_, phi_);
   SymBlock d;
   std::vector<std::vector<int64_t>> theta;
-  bps_.process(cfg, z, phi, s_, d, theta);
+  bps_.process(cfg, z_, phi_, s_, d, theta);
 
   // ADAPTATION
-  TapSet delta(params_.taps);
-  const bool formed = adapt_.process(cfg, n, ext, y_, s_, d, theta, delta);
+  record_.delta = TapSet(params_.taps);
+  record_formed_ = adapt_.process(cfg, n, ext, y_, s_, d, theta, record_.delta);
 
   // FRAME LOCK AND DEMAPPING
   pilot_.process(cfg, s_, w_, pilot_lanes_);
   demap_.pack(cfg, w_, pilot_lanes_);
 
-  // The update leaves with the frame state after the block's last lane.
-  if (formed) ffe_.schedule(n + cfg.delay(), delta, {pilot_.locked(), pilot_.pilot_position()});
+  // RECORD
+  if (!record_formed_) return;
+  record_.freq = foe_.frequency();
+  record_.frame = {pilot_.locked(), pilot_.pilot_position()};
+  ffe_.schedule(n + cfg.delay(), record_);
 }
 
 void Context::demapper_input(SymBlock& symbols, std::vector<bool>& pilot) const {

@@ -28,7 +28,12 @@ class Context {
   const Adapt& adapt() const { return adapt_; }
   const Ffe& ffe() const { return ffe_; }
   const SymBlock& ffe_out() const { return y_; }
+  const SymBlock& foe_out() const { return z_; }
+  const std::vector<int64_t>& lane_phases() const { return phi_; }  // phi[k] of the last block
   const SymBlock& bps_out() const { return s_; }
+  // Record left by the last block, valid when it ended a period
+  bool record_formed() const { return record_formed_; }
+  const Record& record() const { return record_; }
   const SymBlock& streams() const { return w_; }
   // Last block as demapped: symbols[stream][lane] after slip correction, pilot[lane] if removed
   void demapper_input(SymBlock& symbols, std::vector<bool>& pilot) const;
@@ -47,8 +52,11 @@ class Context {
   bool started_ = false;
   int64_t blocks_ = 0;
   int64_t next_seq_ = 0;
-  SymBlock y_, s_, w_;
+  SymBlock y_, z_, s_, w_;
+  std::vector<int64_t> phi_;
   std::vector<bool> pilot_lanes_;
+  bool record_formed_ = false;
+  Record record_;
 };
 
 }  // namespace pf

@@ -61,9 +61,12 @@ extern "C" int pf_model_update_legal(int groups, int upd_log2) {
   return cfg.update_legal() ? 1 : 0;
 }
 
-// Internal state for reports: 0 locked, 1 swapped, 2 updates formed, 3 slips, 4 pilot position,
-// 5 last block past CMA (LIVE bit 3), 6 largest component of the frequency average >> 8,
-// 7 last block pilot-masked in the frequency statistic
+// Internal state for reports: 0 locked, 1 swapped, 2 updates formed with adapt_en, 3 slips,
+// 4 pilot position, 5 last block past CMA (LIVE bit 3), 6 largest component of the frequency
+// average >> 8, 7 last block pilot-masked in the frequency statistic, 8 records applied with a
+// zero delta, 9 records that changed the applied frequency at their target block, 10 records
+// applied, 11 applied frequency of the last block (16 bits), 12 records in flight.
+// Items 8 to 10 count over the context's life and only pf_model_setup clears them.
 extern "C" int pf_model_probe(int ctx, int item) {
   const pf::Context& c = context(ctx);
   switch (item) {
@@ -78,6 +81,11 @@ extern "C" int pf_model_probe(int ctx, int item) {
       return static_cast<int>(std::max(std::llabs(a.re), std::llabs(a.im)) >> 8);
     }
     case 7: return c.foe().pilot_masked();
+    case 8: return static_cast<int>(c.ffe().zero_deltas_applied());
+    case 9: return static_cast<int>(c.ffe().frequency_changes());
+    case 10: return static_cast<int>(c.ffe().records_applied());
+    case 11: return static_cast<int>(pf::wrap16(c.ffe().frequency()));
+    case 12: return c.ffe().pending();
     default: return 0;
   }
 }

@@ -11,23 +11,30 @@ void Ffe::restart() {
   tail_.assign(2, std::vector<Cplx>(params_.taps - 1));
   pending_.clear();
   frame_ = FrameState();
+  frequency_ = 0;
 }
 
-void Ffe::schedule(int64_t target, const TapSet& delta, const FrameState& frame) {
-  pending_.push_back({target, delta, frame});
-}
+void Ffe::schedule(int64_t target, const Record& record) { pending_.push_back({target, record}); }
 
 void Ffe::apply_due(int64_t n) {
   for (auto it = pending_.begin(); it != pending_.end();) {
-    if (it->target != n) {
+    // A record whose target has passed can never apply (no groups, so D = 0).
+    if (it->target > n) {
       ++it;
       continue;
     }
-    for (size_t k = 0; k < store_.h.size(); ++k) {
-      store_.h[k].re = sat(store_.h[k].re + it->delta.h[k].re, 22);
-      store_.h[k].im = sat(store_.h[k].im + it->delta.h[k].im, 22);
+    if (it->target == n) {
+      const Record& r = it->record;
+      for (size_t k = 0; k < store_.h.size(); ++k) {
+        store_.h[k].re = sat(store_.h[k].re + r.delta.h[k].re, 22);
+        store_.h[k].im = sat(store_.h[k].im + r.delta.h[k].im, 22);
+      }
+      ++records_applied_;
+      if (r.delta.zero()) ++zero_deltas_applied_;
+      if (r.freq != frequency_) ++frequency_changes_;
+      frequency_ = r.freq;
+      frame_ = r.frame;
     }
-    frame_ = it->frame;
     it = pending_.erase(it);
   }
 }

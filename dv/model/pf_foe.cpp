@@ -117,8 +117,7 @@ bool Foe::pilot_pair(int period, int64_t first, int lane, int position) {
   return mod(first + lane - position, period) <= 2;
 }
 
-SymBlock Foe::process(const Config& cfg, int64_t n, const FrameState& frame, const SymBlock& y,
-                      std::vector<int64_t>& phi) {
+void Foe::estimate(const Config& cfg, int64_t n, const FrameState& frame, const SymBlock& y) {
   const int syms = params_.syms;
   const int period = cfg.pilot_period;
   pilot_masked_ = frame.locked && period > 0;
@@ -148,16 +147,20 @@ SymBlock Foe::process(const Config& cfg, int64_t n, const FrameState& frame, con
   const int shift = cfg.format == FMT_16QAM ? mean_shift(cfg.foe_alpha, count_) : cfg.foe_alpha;
   mean_ = {mean_of(average_.re, shift), mean_of(average_.im, shift)};
   const int64_t angle = (mean_.re == 0 && mean_.im == 0) ? 0 : cordic(mean_.re, mean_.im);
-  frequency_ = cfg.foe_en ? frequency_of(cfg.format, angle) : 0;
+  frequency_ = frequency_of(cfg.format, angle);
+}
 
-  // PHASE RAMP
+SymBlock Foe::derotate(const Config& cfg, int64_t applied, const SymBlock& y,
+                       std::vector<int64_t>& phi) {
+  const int syms = params_.syms;
+  const int64_t ramp = cfg.foe_en ? applied : 0;
   phi.assign(syms, 0);
   SymBlock z(2, std::vector<Cplx>(syms));
   for (int k = 0; k < syms; ++k) {
-    phi[k] = wrap16(phase_ + (k + 1) * frequency_);
+    phi[k] = wrap16(phase_ + (k + 1) * ramp);
     for (int o = 0; o < 2; ++o) z[o][k] = derot(y[o][k], idx(phi[k]));
   }
-  phase_ = wrap16(phase_ + syms * frequency_);
+  phase_ = wrap16(phase_ + syms * ramp);
   return z;
 }
 

@@ -5,16 +5,19 @@
 
 namespace pf {
 
-// Second- or fourth-power frequency estimate, CORDIC and phase ramp
+// Second- or fourth-power frequency estimate and CORDIC beside the loop, phase ramp in it
 class Foe {
  public:
   explicit Foe(const Params& params);
 
   void restart();
-  // Returns the derotated symbols z of block n and fills the lane phases phi[k]. The frame state
-  // is the one carried by the last tap update applied at or before the block.
-  SymBlock process(const Config& cfg, int64_t n, const FrameState& frame, const SymBlock& y,
-                   std::vector<int64_t>& phi);
+  // Statistic, average, mean and f_n of block n. The frame state is the block's frame copy, the
+  // one carried by the last record applied at or before the block.
+  void estimate(const Config& cfg, int64_t n, const FrameState& frame, const SymBlock& y);
+  // Returns the derotated symbols z of a block and fills the lane phases phi[k], with the ramp
+  // g = applied when foe_en is set, else 0
+  SymBlock derotate(const Config& cfg, int64_t applied, const SymBlock& y,
+                    std::vector<int64_t>& phi);
 
   static int64_t cordic(int64_t x, int64_t y);  // signed 16-bit angle
   // Statistic term of one lane with the format's shifts: w of the sum of both polarizations'
@@ -37,7 +40,8 @@ class Foe {
   const Cplx& average() const { return average_; }
   const Cplx& mean() const { return mean_; }
   int64_t count() const { return count_; }
-  int64_t frequency() const { return frequency_; }
+  int64_t frequency() const { return frequency_; }  // f_n of the last block estimated
+  int64_t phase() const { return phase_; }          // Phi for the next block
   bool pilot_masked() const { return pilot_masked_; }  // last block
 
  private:

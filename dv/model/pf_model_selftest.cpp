@@ -1,5 +1,6 @@
 #include <cmath>
 #include <cstdio>
+#include <functional>
 #include <random>
 
 #include "pf_context.h"
@@ -197,8 +198,7 @@ void test_foe() {
     SymBlock y(2, std::vector<Cplx>(8));
     for (int k = 0; k < 8; ++k) y[0][k] = pattern[format][k % 2];
     Foe foe(params);
-    std::vector<int64_t> phi;
-    foe.process(cfg, 0, FrameState(), y, phi);
+    foe.estimate(cfg, 0, FrameState(), y);
     check_point(foe.average(), expected[format], "block statistic per format");
   }
 
@@ -212,13 +212,12 @@ void test_foe() {
     SymBlock y(2, std::vector<Cplx>(8));
     for (int k = 0; k < 8; ++k) y[0][k] = pattern[FMT_QPSK][k % 2];
     Foe foe(params);
-    std::vector<int64_t> phi;
-    foe.process(cfg, 0, FrameState(), y, phi);
+    foe.estimate(cfg, 0, FrameState(), y);
     check_point(foe.average(), {35, -5}, "average after the restart block");
     SymBlock silent(2, std::vector<Cplx>(8));
-    foe.process(cfg, 0, FrameState(), silent, phi);
+    foe.estimate(cfg, 0, FrameState(), silent);
     check_point(foe.average(), {31, -4}, "average decays by its own shift");
-    foe.process(cfg, 0, FrameState(), silent, phi);
+    foe.estimate(cfg, 0, FrameState(), silent);
     check_point(foe.average(), {27, -4}, "average decays by its rounded shift");
     check(Foe::mean_of(-12, 3) == -1 && Foe::mean_of(-13, 3) == -2 && Foe::mean_of(7, 0) == 7,
           "mean rounds half up", -1, Foe::mean_of(-12, 3));
@@ -241,8 +240,7 @@ void test_foe() {
     cfg.foe_en = true;
     SymBlock silent(2, std::vector<Cplx>(8));
     Foe foe(params);
-    std::vector<int64_t> phi;
-    foe.process(cfg, 0, FrameState(), silent, phi);
+    foe.estimate(cfg, 0, FrameState(), silent);
     check(foe.frequency() == 0, "zero mean gives zero frequency", 0, foe.frequency());
   }
 }
@@ -260,17 +258,16 @@ Cplx marked_statistic(int format, int period, int64_t n, const FrameState& frame
   cfg.pilot_period = period;
   cfg.foe_alpha = 0;
   Foe foe(params);
-  std::vector<int64_t> phi;
   SymBlock y(2, std::vector<Cplx>(params.syms));
   if (lane == 0) {
     for (int p = 0; p < pols; ++p) y[p][params.syms - 1] = before[format];
-    foe.process(cfg, n - 1, FrameState(), y, phi);
+    foe.estimate(cfg, n - 1, FrameState(), y);
     y.assign(2, std::vector<Cplx>(params.syms));
   } else {
     for (int p = 0; p < pols; ++p) y[p][lane - 1] = before[format];
   }
   for (int p = 0; p < pols; ++p) y[p][lane] = now[format];
-  foe.process(cfg, n, frame, y, phi);
+  foe.estimate(cfg, n, frame, y);
   return foe.average();
 }
 
@@ -340,24 +337,44 @@ void test_foe_pilot_lanes() {
         "pilot pairs of qp 39 at position 32", 1, 0);
 }
 
-// FRAME STATE CARRIED BY THE UPDATES
+// FRAME STATE AND FREQUENCY CARRIED BY THE RECORDS
 void test_update_frame() {
   Params params;
   Ffe ffe(params);
-  TapSet delta(params.taps);
-  ffe.schedule(20, delta, {true, 7});
-  ffe.schedule(36, delta, {false, 3});
-  ffe.schedule(52, delta, {true, 39});
+  TapSet step(params.taps);
+  step.at(0, 0, 2) = {3, -5};
+  const TapSet zero(params.taps);
+  ffe.schedule(20, {zero, 700, {true, 7}});
+  ffe.schedule(36, {step, 700, {false, 3}});
+  ffe.schedule(52, {zero, -1200, {true, 39}});
   for (int64_t n = 0; n < 60; ++n) {
     ffe.apply_due(n);
     const bool locked = (n >= 20 && n < 36) || n >= 52;
     const int position = n < 20 ? 0 : (n < 36 ? 7 : (n < 52 ? 3 : 39));
+    const int64_t frequency = n < 20 ? 0 : (n < 52 ? 700 : -1200);
     check(ffe.frame().locked == locked, "frame state changes at the applying block", locked, n);
-    check(ffe.frame().position == position, "pilot position of the applied update", position,
+    check(ffe.frame().position == position, "pilot position of the applied record", position,
           ffe.frame().position);
+    check(ffe.frequency() == frequency, "applied frequency changes at the applying block", frequency,
+          ffe.frequency());
+    check_point(ffe.taps().at(0, 0, 2), n < 36 ? Cplx{} : Cplx{3, -5}, "delta applied at its block");
   }
+  check(ffe.records_applied() == 3, "records applied", 3, ffe.records_applied());
+  check(ffe.zero_deltas_applied() == 2, "records applied with a zero delta", 2,
+        ffe.zero_deltas_applied());
+  check(ffe.frequency_changes() == 2, "records that changed the frequency", 2,
+        ffe.frequency_changes());
+
+  // A restart drops the records in flight and goes back to the reset state
+  ffe.schedule(70, {step, 300, {true, 1}});
   ffe.restart();
   check(!ffe.frame().locked, "restart clears the frame state", 0, ffe.frame().locked);
+  check(ffe.frequency() == 0, "restart clears the applied frequency", 0, ffe.frequency());
+  check(ffe.taps().at(0, 0, ffe.center()).re == (1 << 20) && ffe.taps().at(0, 0, 2) == Cplx{},
+        "restart puts back the centre spike", 1 << 20, ffe.taps().at(0, 0, ffe.center()).re);
+  for (int64_t n = 0; n < 80; ++n) ffe.apply_due(n);
+  check(ffe.frequency() == 0 && ffe.records_applied() == 3, "record of the old generation dropped",
+        3, ffe.records_applied());
 }
 
 // DP-16-QAM AVERAGE ACROSS THE FIRST PILOT-MASKED BLOCK
@@ -397,10 +414,9 @@ void test_foe_average_runs_on() {
   cfg.pilot_period = 256;
   cfg.foe_alpha = 3;
   Foe foe(params);
-  std::vector<int64_t> phi;
   char what[96];
   for (int n = 0; n < static_cast<int>(sizeof steps / sizeof steps[0]); ++n) {
-    foe.process(cfg, n, {steps[n].locked, 200}, y, phi);
+    foe.estimate(cfg, n, {steps[n].locked, 200}, y);
     std::snprintf(what, sizeof what, "16-QAM average at block %d", n);
     check_point(foe.average(), steps[n].average, what);
     std::snprintf(what, sizeof what, "16-QAM count at block %d", n);
@@ -413,7 +429,7 @@ void test_foe_average_runs_on() {
 
   // A new generation starts from zero and runs as before: (-296, -299) after three blocks
   foe.restart();
-  for (int n = 0; n < 3; ++n) foe.process(cfg, n, {n == 2, 200}, y, phi);
+  for (int n = 0; n < 3; ++n) foe.estimate(cfg, n, {n == 2, 200}, y);
   check_point(foe.average(), {-296, -299}, "16-QAM average after a restart");
   check(foe.count() == 3, "16-QAM count after a restart", 3, foe.count());
   check_point(foe.mean(), {-148, -149}, "16-QAM mean after a restart");
@@ -428,8 +444,8 @@ void test_foe_average_runs_on() {
     Foe masked(params);
     Foe plain(params);
     for (int n = 0; n < 8; ++n) {
-      masked.process(cfg, n, {n >= 5, 200}, y, phi);
-      plain.process(cfg, n, FrameState(), y, phi);
+      masked.estimate(cfg, n, {n >= 5, 200}, y);
+      plain.estimate(cfg, n, FrameState(), y);
     }
     std::snprintf(what, sizeof what, "%s average runs on at the first masked block", names[format]);
     check(!(plain.average() == Cplx{}), what, 1, 0);
@@ -559,18 +575,29 @@ void test_step() {
 // UPDATE DELAY AND PERIOD
 void test_update_delay() {
   Config cfg;
-  const int smallest[9] = {0, 1, 2, 3, 3, 3, 4, 4, 4};  // shortest legal period per share, log2
+  const int smallest[9] = {0, 0, 1, 2, 2, 2, 3, 3, 3};  // shortest legal period per share, log2
   for (int groups = 1; groups <= 8; ++groups) {
     cfg.groups = groups;
-    check(cfg.delay() == 12 * groups, "D = 12 blocks per group", 12 * groups, cfg.delay());
+    check(cfg.delay() == 6 * groups, "D = 6 blocks per group", 6 * groups, cfg.delay());
     cfg.upd_log2 = smallest[groups];
     check(cfg.update_legal(), "shortest legal period accepted", smallest[groups], cfg.upd_log2);
-    cfg.upd_log2 = smallest[groups] - 1;
-    check(!cfg.update_legal(), "period below it refused", smallest[groups] - 1, cfg.upd_log2);
+    if (smallest[groups] > 0) {
+      cfg.upd_log2 = smallest[groups] - 1;
+      check(!cfg.update_legal(), "period below it refused", smallest[groups] - 1, cfg.upd_log2);
+    }
+    for (int log2 = 0; log2 <= 6; ++log2) {
+      cfg.upd_log2 = log2;
+      check(cfg.update_legal() == (log2 >= smallest[groups]), "legal from the shortest period on",
+            log2 >= smallest[groups], cfg.update_legal());
+    }
   }
   cfg.groups = 8;
   cfg.upd_log2 = 4;
-  check(cfg.update_legal(), "reset period legal at eight groups", 128, kPending << cfg.upd_log2);
+  check(cfg.update_legal(), "reset period legal at eight groups", 48, kPending << cfg.upd_log2);
+  cfg.groups = 1;
+  cfg.upd_log2 = 0;
+  check(cfg.update_legal() && cfg.delay() == 6, "a record every block at one group", 6,
+        cfg.delay());
 }
 
 // ADAPTATION MODES
@@ -788,7 +815,7 @@ void test_period_modes() {
   for (int n = 0; n < 12; ++n) blocks[n] = n < 2 ? none : two;
   check_modes(mode_run(blocks), {D, D, D, D, C, C, C, C, D, D, D, D}, "cma_periods raised mid-period");
 
-  // adapt_en clear for three periods: no update formed and the count stays 0
+  // adapt_en clear for three periods: a zero record at each period end and the count stays 0
   Config idle = two;
   idle.adapt_en = 0;
   blocks.assign(24, two);
@@ -797,9 +824,15 @@ void test_period_modes() {
   check_modes(resumed, {C, C, C, C, C, C, C, C, C, C, C, C, C, C, C, C, C, C, C, C, D, D, D, D},
               "adapt_en set at block 12");
   for (int n = 0; n < 12; ++n) {
+    const bool end = n % 4 == 3;
     check(resumed.updates[n] == 0, "count frozen while adapt_en is clear", 0, resumed.updates[n]);
-    check(resumed.deltas[n].taps == 0, "no update while adapt_en is clear", 0, resumed.deltas[n].taps);
+    check((resumed.deltas[n].taps != 0) == end, "a record at every period end", end,
+          resumed.deltas[n].taps != 0);
+    check(resumed.deltas[n].zero(), "zero delta while adapt_en is clear", 1,
+          resumed.deltas[n].zero());
   }
+  check(!resumed.deltas[15].zero(), "delta of the first period with adapt_en set", 0,
+        resumed.deltas[15].zero());
   check(resumed.updates[15] == 1 && resumed.updates[19] == 2, "count after adapt_en is set", 2,
         resumed.updates[19]);
 
@@ -1090,7 +1123,7 @@ struct FrameRun {
 };
 
 // Runs the whole chain and checks every block's statistic, average and mean against the frame
-// state that the test carries itself from each period-ending block to block n + D. Returns the
+// state that the test carries itself from every period-ending block to block n + D. Returns the
 // blocks at which the estimate turned pilot-masked, and the last block's lock state.
 std::vector<int> frame_run(const FrameRun& run, bool* locked_at_end) {
   const Params params;
@@ -1173,8 +1206,8 @@ std::vector<int> frame_run(const FrameRun& run, bool* locked_at_end) {
     std::snprintf(what, sizeof what, "format %d block %d mean", run.format, b);
     check_point(ctx.foe().mean(), {rnd(average.re, shift), rnd(average.im, shift)}, what);
 
-    // UPDATE LEAVING WITH THIS BLOCK'S FRAME STATE
-    if ((b + 1) % update_period == 0 && cfg.adapt_en)
+    // RECORD LEAVING WITH THIS BLOCK'S FRAME STATE
+    if ((b + 1) % update_period == 0)
       carried.push_back({b + delay, {ctx.pilot().locked(), ctx.pilot().pilot_position()}});
   }
   *locked_at_end = ctx.pilot().locked();
@@ -1197,21 +1230,274 @@ void test_frame_lag() {
     check(onsets.size() == 2, what, 2, onsets.size());
     check(locked, "locked again at the end", 1, locked);
 
-    // adapt_en clear from block 80: the pilot state of block 79's period stays
-    run.blocks = 140;
-    run.pilots_on = 400;
+    // adapt_en clear from block 80: the zero records still carry the loss and the relock
     run.adapt_off = 80;
-    const std::vector<int> held = frame_run(run, &locked);
-    std::snprintf(what, sizeof what, "%s masks through a loss without updates", names[format]);
-    check(held.size() == 1 && !locked, what, 1, held.size());
+    const std::vector<int> relocked = frame_run(run, &locked);
+    std::snprintf(what, sizeof what, "%s masks from two lock onsets without updates", names[format]);
+    check(relocked.size() == 2 && locked, what, 2, relocked.size());
 
-    // No update at all: never masked
+    // adapt_en clear from the restart block: masked once the first lock reaches the estimate
+    run.blocks = 140;
     run.adapt_off = 0;
     run.pilots_off = -1;
-    std::snprintf(what, sizeof what, "%s unmasked with adapt_en clear", names[format]);
-    const std::vector<int> none = frame_run(run, &locked);
-    check(none.empty() && locked, what, 0, none.size());
+    std::snprintf(what, sizeof what, "%s masked with adapt_en clear", names[format]);
+    const std::vector<int> idle = frame_run(run, &locked);
+    check(idle.size() == 1 && locked, what, 1, idle.size());
   }
+}
+
+// PHASE RAMP FROM THE APPLIED FREQUENCY
+void test_ramp() {
+  Params params;
+  params.syms = 8;
+  Config cfg;
+  const SymBlock y(2, std::vector<Cplx>(8, Cplx{300, -200}));
+  Foe foe(params);
+  std::vector<int64_t> phi;
+
+  // g = 1000 for a block, foe_en clear for the next, then g = -500 and g = 16000
+  cfg.foe_en = 1;
+  SymBlock z = foe.derotate(cfg, 1000, y, phi);
+  for (int k = 0; k < 8; ++k) {
+    check(phi[k] == 1000 * (k + 1), "ramp of the applied frequency", 1000 * (k + 1), phi[k]);
+    check_point(z[1][k], derot(y[1][k], idx(phi[k])), "derotated by the ramp");
+  }
+  check(foe.phase() == 8000, "Phi advances by P*g", 8000, foe.phase());
+  cfg.foe_en = 0;
+  z = foe.derotate(cfg, 1000, y, phi);
+  for (int k = 0; k < 8; ++k) {
+    check(phi[k] == 8000, "foe_en clear holds the phase", 8000, phi[k]);
+    check_point(z[0][k], derot(y[0][k], idx(8000)), "derotated by the held phase");
+  }
+  check(foe.phase() == 8000, "Phi holds with foe_en clear", 8000, foe.phase());
+  cfg.foe_en = 1;
+  foe.derotate(cfg, -500, y, phi);
+  check(phi[0] == 7500 && foe.phase() == 4000, "negative frequency", 4000, foe.phase());
+  foe.derotate(cfg, 16000, y, phi);
+  check(phi[0] == 20000 && foe.phase() == 928, "Phi wraps at 16 bits", 928, foe.phase());
+  foe.restart();
+  check(foe.phase() == 0, "restart clears Phi", 0, foe.phase());
+
+  // The estimate is the same with foe_en clear and leaves Phi alone
+  const Cplx pattern[2] = {{60, -80}, {100, 50}};
+  SymBlock stat_in(2, std::vector<Cplx>(8));
+  for (int k = 0; k < 8; ++k) stat_in[0][k] = pattern[k % 2];
+  Config on;
+  on.foe_alpha = 0;
+  Config off = on;
+  off.foe_en = 0;
+  Foe with(params), without(params);
+  with.estimate(on, 0, FrameState(), stat_in);
+  without.estimate(off, 0, FrameState(), stat_in);
+  const int64_t expected = Foe::frequency_of(FMT_QPSK, Foe::cordic(35, -5));
+  check(with.frequency() == expected, "f_n of the block statistic", expected, with.frequency());
+  check(expected != 0 && without.frequency() == expected, "f_n not gated by foe_en", expected,
+        without.frequency());
+  check(without.phase() == 0, "the estimate leaves Phi alone", 0, without.phase());
+}
+
+// RECORDS THROUGH THE UPDATE DELAY
+struct RecordRun {
+  int groups = 2;
+  int upd_log2 = 2;
+  int blocks = 200;
+  int restart_at = -1;  // block that starts a second generation
+  std::function<bool(int)> adapt_en = [](int) { return true; };
+  std::function<bool(int)> foe_en = [](int) { return true; };
+};
+
+struct RecordSeen {
+  int64_t records = 0;
+  int64_t zero_deltas = 0;
+  int64_t frequency_changes = 0;
+  int64_t locked_frames = 0;  // blocks whose frame copy is locked
+  int64_t gated = 0;          // blocks with foe_en clear and F nonzero
+  int64_t dropped = 0;        // records in flight at the second restart block
+  int max_pending = 0;
+};
+
+// Runs DP-QPSK with a frequency offset and pilots through the chain and checks every block's
+// applied taps, F, frame copy, phase ramp and record against the test's own store
+RecordSeen record_run(const RecordRun& run) {
+  const Params params;
+  const int syms = params.syms;
+  const int period = 40;
+  const double offset = 0.0005;  // turns per symbol
+  const double pi = std::acos(-1.0);
+  Config cfg;
+  cfg.groups = run.groups;
+  cfg.upd_log2 = run.upd_log2;
+  cfg.pilot_period = period;
+  cfg.foe_alpha = 4;
+  // A radius below the points' own keeps the CMA error, and so the deltas, away from zero.
+  cfg.cma_radius = 120;
+  cfg.mu_cma = 6;
+  const int64_t delay = cfg.delay();
+  const int64_t update_period = int64_t(1) << run.upd_log2;
+
+  struct Store {
+    TapSet taps;
+    int64_t freq = 0;
+    FrameState frame;
+    int64_t phase = 0;
+    int64_t updates = 0;
+    std::vector<std::pair<int64_t, Record>> pending;
+  };
+  auto reset = [&](Store& s) {
+    s = Store();
+    s.taps = TapSet(params.taps);
+    s.taps.at(0, 0, (params.taps - 1) / 2).re = int64_t(1) << 20;
+    s.taps.at(1, 1, (params.taps - 1) / 2).re = int64_t(1) << 20;
+  };
+
+  std::mt19937 rng(5);
+  Context ctx(params);
+  Store store;
+  RecordSeen seen;
+  int64_t n = 0;
+  char what[128];
+  for (int b = 0; b < run.blocks; ++b) {
+    // INPUT
+    Block in(2, std::vector<Cplx>(2 * syms));
+    for (int k = 0; k < syms; ++k) {
+      const int64_t m = int64_t(b) * syms + k;
+      const double turn = 2 * pi * offset * m;
+      for (int p = 0; p < 2; ++p) {
+        std::vector<int> sent;
+        const int pos = static_cast<int>(m % period);
+        const Cplx sym = pos < 2 ? pilot_symbol(FMT_QPSK, p, pos, 32)
+                                 : data_symbol(FMT_QPSK, rng(), 32, sent);
+        in[p][2 * k] = {std::llround(sym.re * std::cos(turn) - sym.im * std::sin(turn)),
+                        std::llround(sym.im * std::cos(turn) + sym.re * std::sin(turn))};
+      }
+    }
+
+    // RESTART AND DUE RECORDS
+    if (b == 0 || b == run.restart_at) {
+      if (b) seen.dropped = store.pending.size();
+      ctx.restart(b);
+      reset(store);
+      n = 0;
+    }
+    for (auto it = store.pending.begin(); it != store.pending.end();) {
+      if (it->first != n) {
+        ++it;
+        continue;
+      }
+      const Record& r = it->second;
+      for (size_t k = 0; k < store.taps.h.size(); ++k) {
+        store.taps.h[k].re = sat(store.taps.h[k].re + r.delta.h[k].re, 22);
+        store.taps.h[k].im = sat(store.taps.h[k].im + r.delta.h[k].im, 22);
+      }
+      ++seen.records;
+      if (r.delta.zero()) ++seen.zero_deltas;
+      if (r.freq != store.freq) ++seen.frequency_changes;
+      store.freq = r.freq;
+      store.frame = r.frame;
+      it = store.pending.erase(it);
+    }
+
+    cfg.adapt_en = run.adapt_en(b);
+    cfg.foe_en = run.foe_en(b);
+    ctx.process(cfg, b, in);
+
+    // APPLIED STATE
+    std::snprintf(what, sizeof what, "groups %d block %d", run.groups, b);
+    check(ctx.ffe().frequency() == store.freq, what, store.freq, ctx.ffe().frequency());
+    check(ctx.ffe().frame().locked == store.frame.locked, what, store.frame.locked,
+          ctx.ffe().frame().locked);
+    check(ctx.ffe().frame().position == store.frame.position, what, store.frame.position,
+          ctx.ffe().frame().position);
+    for (size_t k = 0; k < store.taps.h.size(); ++k)
+      check_point(ctx.ffe().taps().h[k], store.taps.h[k], what);
+    if (store.frame.locked) ++seen.locked_frames;
+    if (!cfg.foe_en && store.freq != 0) ++seen.gated;
+    if (n == 0) check(ctx.foe().count() == 1, "estimate restarts at the restart block", 1,
+                      ctx.foe().count());
+
+    // PHASE RAMP
+    const int64_t ramp = cfg.foe_en ? store.freq : 0;
+    for (int k = 0; k < syms; ++k) {
+      const int64_t phi = wrap16(store.phase + (k + 1) * ramp);
+      check(ctx.lane_phases()[k] == phi, what, phi, ctx.lane_phases()[k]);
+      for (int o = 0; o < 2; ++o)
+        check_point(ctx.foe_out()[o][k], derot(ctx.ffe_out()[o][k], idx(phi)), what);
+    }
+    store.phase = wrap16(store.phase + syms * ramp);
+
+    // RECORD
+    const bool period_end = (n + 1) % update_period == 0;
+    if (period_end && cfg.adapt_en) ++store.updates;
+    check(ctx.record_formed() == period_end, "a record at every period end", period_end,
+          ctx.record_formed());
+    check(ctx.adapt().updates_formed() == store.updates, "count of updates with adapt_en",
+          store.updates, ctx.adapt().updates_formed());
+    if (period_end && ctx.record_formed()) {
+      const Record& r = ctx.record();
+      const Cplx& mean = ctx.foe().mean();
+      const int64_t angle = mean == Cplx{} ? 0 : Foe::cordic(mean.re, mean.im);
+      const int64_t f = Foe::frequency_of(FMT_QPSK, angle);
+      check(r.freq == f, "record carries f_n", f, r.freq);
+      if (!cfg.adapt_en) check(r.delta.zero(), "zero delta with adapt_en clear", 1, 0);
+      check(r.frame.locked == ctx.pilot().locked() && r.frame.position == ctx.pilot().pilot_position(),
+            "record carries the pilot state after the block", ctx.pilot().locked(), r.frame.locked);
+      store.pending.push_back({n + delay, r});
+    }
+    check(ctx.ffe().pending() == static_cast<int>(store.pending.size()), "records in flight",
+          store.pending.size(), ctx.ffe().pending());
+    seen.max_pending = std::max(seen.max_pending, ctx.ffe().pending());
+    ++n;
+  }
+
+  check(ctx.ffe().records_applied() == seen.records, "records applied, model count", seen.records,
+        ctx.ffe().records_applied());
+  check(ctx.ffe().zero_deltas_applied() == seen.zero_deltas, "zero deltas applied, model count",
+        seen.zero_deltas, ctx.ffe().zero_deltas_applied());
+  check(ctx.ffe().frequency_changes() == seen.frequency_changes,
+        "frequency changes, model count", seen.frequency_changes, ctx.ffe().frequency_changes());
+  return seen;
+}
+
+void test_records() {
+  // Two groups (D = 12) on U = 4: adapt_en clear up to block 48, foe_en clear for blocks 60 to
+  // 89, a second generation from block 130 with three records in flight
+  RecordRun two;
+  two.restart_at = 130;
+  two.adapt_en = [](int b) { return b >= 48; };
+  two.foe_en = [](int b) { return b < 60 || b >= 90; };
+  const RecordSeen a = record_run(two);
+  check(a.zero_deltas == 12, "zero deltas applied, one per period with adapt_en clear", 12,
+        a.zero_deltas);
+  check(a.records > a.zero_deltas, "nonzero deltas applied with adapt_en set", 1,
+        a.records - a.zero_deltas);
+  check(a.frequency_changes > 0, "applied frequency changed by a record", 1, a.frequency_changes);
+  check(a.locked_frames > 0, "frame copy locked by a record", 1, a.locked_frames);
+  check(a.gated == 30, "F held off the ramp with foe_en clear", 30, a.gated);
+  check(a.dropped == 3, "records of the old generation dropped", 3, a.dropped);
+  check(a.max_pending == 3, "records in flight, two groups", 3, a.max_pending);
+
+  // One group on U = 1: a record every block, six in flight
+  RecordRun one;
+  one.groups = 1;
+  one.upd_log2 = 0;
+  one.blocks = 120;
+  one.adapt_en = [](int b) { return (b / 10) % 2 == 1; };
+  const RecordSeen c = record_run(one);
+  check(c.records == 114, "records applied, one group", 114, c.records);
+  check(c.zero_deltas == 60, "zero deltas applied, one group", 60, c.zero_deltas);
+  check(c.max_pending == 6, "records in flight, one group", 6, c.max_pending);
+
+  // Eight groups (D = 48) on U = 8, the shortest legal period: six in flight
+  RecordRun eight;
+  eight.groups = 8;
+  eight.upd_log2 = 3;
+  eight.blocks = 200;
+  eight.foe_en = [](int b) { return b < 120; };
+  const RecordSeen e = record_run(eight);
+  check(e.max_pending == 6 && e.max_pending <= kPending, "records in flight, eight groups", 6,
+        e.max_pending);
+  check(e.locked_frames > 0, "frame copy locked at eight groups", 1, e.locked_frames);
+  check(e.zero_deltas == 0 && e.records == 19, "records applied at eight groups", 19, e.records);
 }
 
 }  // namespace
@@ -1237,6 +1523,8 @@ int main() {
   test_cordic();
   test_chain();
   test_frame_lag();
+  test_ramp();
+  test_records();
   if (g_failures) {
     std::printf("pf_model_selftest: %d failures\n", g_failures);
     return 1;
