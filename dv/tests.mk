@@ -169,6 +169,16 @@ TESTS += cma_hold
 $(foreach t,adapt_resume mode_commit,$(eval $(call pf_tb_test,$(t),$(t),rtl/pf_build_default.f)))
 TESTS += adapt_resume mode_commit
 
+# RECORDS AT EVERY PERIOD END
+# foe_track_adapt_off applies the frequency of zero-delta records, restart_after_freq restarts a
+# context whose applied frequency moved, and slips_groups runs the slip files of DP-QPSK and
+# DP-16-QAM at one and eight groups.
+$(foreach t,foe_track_adapt_off restart_after_freq,$(eval $(call pf_tb_test,$(t),$(t),rtl/pf_build_min.f)))
+$(eval $(call pf_tb_test,adapt_en_commit_groups,adapt_en_commit_groups,rtl/pf_build_default.f))
+$(eval $(call pf_tb_test,slips_groups,slips_groups,rtl/pf_build_min.f,+vectors=$(BUILD_DIR)/slips_formats,\
+  $(foreach f,qpsk 16qam,$(call PF_TB_VECTOR_FILE,slips_formats/$(f)))))
+TESTS += foe_track_adapt_off adapt_en_commit_groups restart_after_freq slips_groups
+
 # MODEL SELF-CHECK
 .PHONY: pf_model_selftest
 pf_model_selftest: $(wildcard dv/model/*.cpp dv/model/*.h)
@@ -204,10 +214,10 @@ PF_RANGE_GEN_qpsk  := --format qpsk --level-adc 32 --snr-db 14
 PF_RANGE_GEN_16qam := --format 16qam --level-adc 20 --snr-db 24
 PF_RANGE_BAUD_1    := 1.7e+09
 PF_RANGE_BAUD_8    := 1.36e+10
-PF_RANGE_RX_qpsk_1  := +format=1 +cma_radius=128 +upd_log2=2 +mu_cma=2 +mu_dd=1 +cma_periods=256 +foe_en=1
+PF_RANGE_RX_qpsk_1  := +format=1 +cma_radius=128 +upd_log2=2 +mu_cma=2 +mu_dd=1 +cma_periods=64 +foe_en=1
 PF_RANGE_RX_qpsk_8  := +format=1 +cma_radius=128 +upd_log2=4 +mu_cma=4 +mu_dd=3 +cma_periods=64 +foe_en=1
-PF_RANGE_RX_16qam_1 := +format=3 +cma_radius=845 +upd_log2=2 +mu_cma=5 +mu_dd=2 +cma_periods=256 +foe_en=1
-PF_RANGE_RX_16qam_8 := +format=3 +cma_radius=845 +upd_log2=4 +mu_cma=8 +mu_cma_half=1 +mu_dd=4 +mu_dd_half=1 +cma_periods=64 +foe_en=1
+PF_RANGE_RX_16qam_1 := +format=3 +cma_radius=845 +upd_log2=2 +mu_cma=5 +mu_dd=2 +cma_periods=64 +foe_en=1
+PF_RANGE_RX_16qam_8 := +format=3 +cma_radius=845 +upd_log2=4 +mu_cma=8 +mu_cma_half=1 +mu_dd=3 +cma_periods=64 +foe_en=1
 PF_RANGE_RUNS :=
 
 # FORMAT, GROUPS, DGD_PS, SOP_HZ

@@ -54,7 +54,7 @@ module pf_tb;
   pf_tb_cover #(
       .CONTEXTS (CONTEXTS),
       .CTX_W    (CTX_W),
-      .MAX_DELAY(4 * UPDATE_ROUNDS * GROUPS)
+      .MAX_DELAY(UPDATE_PERIODS * GROUPS)
   ) u_cover (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -542,6 +542,9 @@ module pf_tb;
   int mode_block[CONTEXTS];  // last block index accounted for by cover_mode
   int mode_epoch[CONTEXTS];
   int idle_ends[CONTEXTS];  // period ends of the generation with adapt_en clear
+  int zero_deltas_seen[CONTEXTS];  // model count of records applied with a zero delta
+  int frequency_changes_seen[CONTEXTS];  // model count of applied-frequency changes
+  int frequency_before_restart[CONTEXTS];  // model's F after the last block checked before a restart
 
   // Isolation runs record one pass and compare the next against it
   bit record_pass = 1'b0;
@@ -570,6 +573,8 @@ module pf_tb;
   longint ctx_bits[CONTEXTS];
   longint ctx_errors[CONTEXTS];
   int ctx_misaligned[CONTEXTS];
+  longint ctx_error_first[CONTEXTS];  // first and last symbol with a bit error, -1 before one
+  longint ctx_error_last[CONTEXTS];
 
   task automatic scoreboard_reset();
     if (!channels_idle()) u_cover.event_seen(u_cover.EV_GLOBAL_RESET_TRAFFIC);
@@ -589,6 +594,9 @@ module pf_tb;
       mode_block[c] = -1;
       mode_epoch[c] = 0;
       idle_ends[c] = 0;
+      zero_deltas_seen[c] = 0;
+      frequency_changes_seen[c] = 0;
+      frequency_before_restart[c] = 0;
       held_seq[c] = -1;
       held_after_fall[c] = 0;
       held_again[c] = 0;
@@ -662,6 +670,8 @@ module pf_tb;
     if (!restart) begin
       for (int s = pf_model_next_seq(ctx); s != seq; s = (s + 1) % SEQ_SPAN)
         void'(run_model(ctx, 0, s, epoch, llr, exp_count));
+    end else begin
+      frequency_before_restart[ctx] = pf_model_probe(ctx, 11);
     end
     exp_lock = run_model(ctx, restart, seq, epoch, llr, exp_count);
     sb_next[ctx] = (seq + 1) % SEQ_SPAN;
@@ -706,7 +716,7 @@ module pf_tb;
   endfunction
 
   // Cover points of a checked beat. Back-to-back distances count from each
-  // block whose update is still pending, up to the D read from LIVE.
+  // period end whose record is still pending, up to the D read from LIVE.
   function automatic void cover_beat(int ctx, int seq, int epoch, bit restart);
     logic [31:0] word0 = epoch_cfg[ctx][epoch][0];
     logic [31:0] word1 = epoch_cfg[ctx][epoch][1];
@@ -716,7 +726,7 @@ module pf_tb;
     int delay = epoch_delay[ctx][epoch];
     int period_blocks = 1 << word1[2:0];
     u_cover.setting(format, groups, period, int'(word0[20]));
-    if (groups == GROUPS && word1[15] && delay > 0) begin
+    if (groups == GROUPS && delay > 0) begin
       int block = seq_ahead(sb_restart_seq[ctx], seq);
       for (int last = (block / period_blocks) * period_blocks - 1; last >= 0 && block - last <= delay;
            last -= period_blocks)
@@ -724,6 +734,7 @@ module pf_tb;
     end
     if (ch_source[ctx] == SOURCE_FULL_SCALE) u_cover.saturation(format);
     cover_mode(ctx, seq, epoch, restart);
+    cover_records(ctx);
 
     // FIRST PILOT-MASKED BLOCK
     // The model has just run this beat's block, so its probe gives that block's mask.
@@ -740,6 +751,18 @@ module pf_tb;
       for (int wide = 0; wide < CONTEXTS; wide++)
         if (active_cfg[lone].groups == 1 && active_cfg[wide].groups == 7 && sink_mode[lone] == SINK_TOGGLE)
           u_cover.small_beside_large(sink_period[lone]);
+  endfunction
+
+  // RECORDS APPLIED
+  // The model counts the records it applied with a zero delta and those that changed the applied
+  // frequency at their target block. The counts only clear at pf_model_setup.
+  function automatic void cover_records(int ctx);
+    int zero_deltas = pf_model_probe(ctx, 8);
+    int changes = pf_model_probe(ctx, 9);
+    if (zero_deltas != zero_deltas_seen[ctx]) u_cover.event_seen(u_cover.EV_ZERO_DELTA_APPLIED);
+    if (changes != frequency_changes_seen[ctx]) u_cover.event_seen(u_cover.EV_FREQUENCY_APPLIED);
+    zero_deltas_seen[ctx] = zero_deltas;
+    frequency_changes_seen[ctx] = changes;
   endfunction
 
   // ADAPTATION MODE
@@ -871,7 +894,11 @@ module pf_tb;
       for (int p = 0; p < 2; p++) begin
         int value = !known ? 0 : (p == 0 ? src_x[ctx][m] : src_y[ctx][m]);
         for (int i = 0; i < width; i++) begin
-          if (known) ctx_errors[ctx] += longint'(value[width-1-i] != data[5*(field+i)+4]);
+          if (known && value[width-1-i] != data[5*(field+i)+4]) begin
+            ctx_errors[ctx]++;
+            if (ctx_error_first[ctx] < 0) ctx_error_first[ctx] = m;
+            ctx_error_last[ctx] = m;
+          end
         end
         field += width;
         if (known) ctx_bits[ctx] += width;

@@ -93,8 +93,8 @@ module pf_tb_cover #(
     slip_x: cross format_cp, where_cp;
   endgroup
 
-  // Block issued back to back at each distance behind a block whose update
-  // is still pending
+  // Block issued back to back at each distance behind a period end whose
+  // record is still pending
   covergroup gap_cg with function sample (int gap);
     gap_cp: coverpoint gap {bins gap[] = {[1 : MAX_DELAY]};}
   endgroup
@@ -130,6 +130,8 @@ module pf_tb_cover #(
   localparam int EV_CMA_PERIODS_COMMIT = 6;
   localparam int EV_MODE_COMMIT_MID_PERIOD = 7;
   localparam int EV_ADAPT_AFTER_IDLE_PERIODS = 8;
+  localparam int EV_ZERO_DELTA_APPLIED = 9;
+  localparam int EV_FREQUENCY_APPLIED = 10;
 
   covergroup event_cg with function sample (int kind);
     kind_cp: coverpoint kind {
@@ -142,6 +144,8 @@ module pf_tb_cover #(
       bins cma_periods_mid_generation = {EV_CMA_PERIODS_COMMIT};
       bins mode_commit_mid_period = {EV_MODE_COMMIT_MID_PERIOD};
       bins adapt_en_after_idle_periods = {EV_ADAPT_AFTER_IDLE_PERIODS};
+      bins zero_delta_record_applied = {EV_ZERO_DELTA_APPLIED};
+      bins frequency_changed_at_target = {EV_FREQUENCY_APPLIED};
     }
   endgroup
 

@@ -84,6 +84,8 @@ task automatic truth_all_start();
     ctx_bits[c] = 0;
     ctx_errors[c] = 0;
     ctx_misaligned[c] = 0;
+    ctx_error_first[c] = -1;
+    ctx_error_last[c] = -1;
   end
   truth_all = 1'b1;
 endtask
@@ -193,3 +195,7 @@ end
 `include "pf_test_format_reconfig_28.svh"
 `include "pf_test_cma_hold.svh"
 `include "pf_test_adapt_mode.svh"
+`include "pf_test_foe_records.svh"
+`include "pf_test_adapt_en_groups.svh"
+`include "pf_test_restart_freq.svh"
+`include "pf_test_slips_groups.svh"

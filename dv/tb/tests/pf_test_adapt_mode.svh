@@ -34,8 +34,8 @@ task automatic epoch_start(int ctx, output int block);
 endtask
 
 // Commits cfg and fails unless its first block falls inside an update period. At 4 slots a commit
-// requested after block n at egress takes effect at about block n + 13, so the caller requests
-// it 5 blocks before a period starts to land it in the middle.
+// requested after block n at egress takes effect some 8 to 13 blocks later, so the caller requests
+// it 5 blocks before a period starts to land it inside the period.
 task automatic commit_mid_period(int ctx, cfg_t cfg, string what, output int block);
   int period = 1 << cfg.upd_log2;
   commit(ctx, cfg);
@@ -99,8 +99,11 @@ task automatic mode_finish();
     if (ctx_bits[c] == 0) $fatal(1, "pf_tb: %s context %0d (%s) checked no bit", test_name, c, name);
     $display("pf_tb: %s context %0d %s, lock after %0d symbols, %0d bit errors in %0d bits", test_name, c, name,
              sb_lock_symbols[c], ctx_errors[c], ctx_bits[c]);
-    if (ctx_errors[c] != 0)
+    if (ctx_errors[c] != 0) begin
+      $display("pf_tb: %s context %0d bit errors from symbol %0d to %0d, %0d slips", test_name, c,
+               ctx_error_first[c], ctx_error_last[c], pf_model_probe(c, 3));
       $fatal(1, "pf_tb: %s context %0d (%s) has %0d bit errors after lock", test_name, c, name, ctx_errors[c]);
+    end
     apb_read(ctx_addr(c, OFS_LIVE), live);
     if (!live[3]) $fatal(1, "pf_tb: %s context %0d (%s) in CMA at the end", test_name, c, name);
   end

@@ -47,7 +47,9 @@ task automatic test_apb_unmapped();
 
   // RESET VALUES
   // The formats field is checked by format_registers
-  expect_read(REG_BUILD1, 32'h0004_3844, 32'h000F_FFFF);
+  expect_read(REG_BUILD1, {12'h0, 4'(ADAPT_SYMS), 4'(UPDATE_PERIODS), 4'(PENDING), 4'(INGRESS_DEPTH),
+                           4'(EGRESS_DEPTH)}, 32'h000F_FFFF);
+  expect_read(REG_LATENCY, 32'(EGRESS_OWN_DELAY), 32'h0000_00FF);
   for (int c = 0; c < CONTEXTS; c++)
     for (int i = 0; i < 4; i++) begin
       expect_read(ctx_addr(c, OFS_CFG0 + 12'(4 * i)), cfg_reset(i));
@@ -83,7 +85,7 @@ task automatic test_apb_unmapped();
     cfg.groups = 2;
     cfg.upd_log2 = 7;
     commit(0, cfg, 1'b1);
-    cfg.upd_log2 = 1;  // 2 * PENDING < 12 * groups
+    cfg.upd_log2 = 0;  // PENDING < 6 * groups
     commit(0, cfg, 1'b1);
     cfg.upd_log2 = 2;
     cfg.pilot_period = 20;

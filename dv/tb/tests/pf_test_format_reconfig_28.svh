@@ -6,13 +6,16 @@
 // file without the commit.
 localparam int RECONFIG_28_OTHER_BLOCKS = 1024;  // more than the reconfiguring pass lasts
 
-// The file puts L at 32 ADC units for DP-QPSK and at 20 for DP-16-QAM, which takes mu_cma 7 and
-// mu_dd 4 there. Seven groups are not the eight on which mu_cma 8 is recommended.
+// The file puts L at 32 ADC units for DP-QPSK and at 20 for DP-16-QAM. The commit carries the
+// specification's recommended DP-16-QAM settings for seven groups with the format change.
 function automatic cfg_t reconfig_28_cfg(int format, int period);
   cfg_t cfg = cfg_format(format, 7, period);
   if (format == FORMAT_16QAM) begin
+    cfg.upd_log2 = 4;
     cfg.mu_cma = 7;
-    cfg.mu_dd = 4;
+    cfg.mu_dd = 3;
+    cfg.mu_dd_half = 1;
+    cfg.cma_periods = 64;
   end
   return cfg;
 endfunction
