@@ -45,6 +45,8 @@ module pf_ingress
   logic      [ CONTEXTS-1:0][     SEQ_W-1:0] next_seq_d;
   logic      [ CONTEXTS-1:0][     SEQ_W-1:0] head_seq_q;
   logic      [ CONTEXTS-1:0][     SEQ_W-1:0] head_seq_d;
+  logic      [ CONTEXTS-1:0][     SEQ_W-1:0] head_next_q;  // head_seq_q + 1
+  logic      [ CONTEXTS-1:0][     SEQ_W-1:0] head_next_d;
 
   logic                                      beat;
   logic                                      tdest_ok;
@@ -83,7 +85,9 @@ module pf_ingress
 
   // POINTERS AND LEVELS
   // A flush drops what was queued at the start of the cycle. A beat written in
-  // the same cycle stays, because it lands at the write pointer.
+  // the same cycle stays, because it lands at the write pointer. The head
+  // number and its successor are both registered, so the pop only selects
+  // between them and never enters a carry chain.
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
       wr_ptr_d[c]   = wr_ptr_q[c] + PTR_W'(write[c]);
@@ -91,11 +95,13 @@ module pf_ingress
       if (flush_i[c]) begin
         rd_ptr_d[c]   = wr_ptr_q[c];
         level_d[c]    = LEVEL_BITS'(write[c]);
-        head_seq_d[c] = next_seq_q[c];
+        head_seq_d[c]  = next_seq_q[c];
+        head_next_d[c] = next_seq_q[c] + SEQ_W'(1);
       end else begin
         rd_ptr_d[c]   = rd_ptr_q[c] + PTR_W'(pop[c]);
         level_d[c]    = level_q[c] + LEVEL_BITS'(write[c]) - LEVEL_BITS'(pop[c]);
-        head_seq_d[c] = head_seq_q[c] + SEQ_W'(pop[c]);
+        head_seq_d[c]  = pop[c] ? head_next_q[c] : head_seq_q[c];
+        head_next_d[c] = pop[c] ? head_next_q[c] + SEQ_W'(1) : head_next_q[c];
       end
     end
   end
@@ -107,12 +113,14 @@ module pf_ingress
       level_q    <= '0;
       next_seq_q <= '0;
       head_seq_q <= '0;
+      head_next_q <= {CONTEXTS{SEQ_W'(1)}};
     end else begin
       wr_ptr_q   <= wr_ptr_d;
       rd_ptr_q   <= rd_ptr_d;
       level_q    <= level_d;
       next_seq_q <= next_seq_d;
       head_seq_q <= head_seq_d;
+      head_next_q <= head_next_d;
     end
   end
 
@@ -169,6 +177,7 @@ module pf_ingress
     `PF_ASSERT_NEVER(level_max_a, level_q[c] > LEVEL_BITS'(INGRESS_DEPTH))
     `PF_ASSERT(level_ptr_a, PTR_W'(wr_ptr_q[c] - rd_ptr_q[c]) == PTR_W'(level_q[c]))
     `PF_ASSERT(head_seq_a, head_seq_q[c] + SEQ_W'(level_q[c]) == next_seq_q[c])
+    `PF_ASSERT(head_next_a, head_next_q[c] == head_seq_q[c] + SEQ_W'(1))
   end
 
 endmodule

@@ -368,9 +368,11 @@ module pf_pilot
   lock_state_t next;
   position_t period;
   logic pilots_on;
-  lock_state_t [1:0] source;  // read and forwarded state
   position_t [COPIES-1:0][1:0] pilot_copy;  // by lane group and source
   position_t [COPIES-1:0][1:0] next_copy;
+  logic [COPIES-1:0][HUNT_W-1:0] hunt_copy_read;  // by lane group
+  logic [COPIES-1:0][HUNT_W-1:0] hunt_copy_last;
+  logic [COPIES-1:0] forward_copy;
   logic [1:0][P-1:0] pilot_match;
   logic [1:0][P-1:0] next_match;
   logic [1:0][P-1:0] hunt_done;
@@ -406,19 +408,21 @@ module pf_pilot
     // The lane compares are made against both sources and the results are
     // selected, which keeps the wide fanout of the pilot positions and the
     // hunt count off the forwarding select.
-    source = {state_last_q, state_read_q};
     for (int side = 0; side < 2; side++) begin
       for (int lane = 0; lane < P; lane++) begin
         pilot_match[side][lane] = (position_1_q[lane] == pilot_copy[lane/COPY_LANES][side]);
         next_match[side][lane]  = (position_1_q[lane] == next_copy[lane/COPY_LANES][side]);
-        hunt_done[side][lane]   = (source[side].hunt_left <= HUNT_W'(lane));
       end
     end
     for (int lane = 0; lane < P; lane++) begin
-      at_first[lane] = pilots_on && pilot_match[forward_q][lane];
-      at_second[lane] = pilots_on && next_match[forward_q][lane];
+      hunt_done[0][lane] = (hunt_copy_read[lane/COPY_LANES] <= HUNT_W'(lane));
+      hunt_done[1][lane] = (hunt_copy_last[lane/COPY_LANES] <= HUNT_W'(lane));
+    end
+    for (int lane = 0; lane < P; lane++) begin
+      at_first[lane] = pilots_on && pilot_match[forward_copy[lane/COPY_LANES]][lane];
+      at_second[lane] = pilots_on && next_match[forward_copy[lane/COPY_LANES]][lane];
       reached[lane] = pilots_on && (current.state == LOCK_HUNT) && run_full_1_q[lane]
-          && hunt_done[forward_q][lane];
+          && hunt_done[forward_copy[lane/COPY_LANES]][lane];
     end
 
     lane_before = {position_1_q[P-2:0], position_before_1_q};
@@ -582,20 +586,37 @@ module pf_pilot
     state_last_q <= next;
   end
 
-  // The pilot positions of both sources are copied for each group of lanes,
-  // so that no register drives the compares of every lane. As with the table
-  // select, the keep attribute holds the equal copies apart.
+  // The pilot positions and hunt counts of both sources, and the forwarding
+  // select, are copied for each group of lanes, so that no register drives
+  // the compares of every lane. As with the table select, the keep attribute
+  // holds the equal copies apart.
   for (genvar g = 0; g < COPIES; g++) begin : g_pilot_copy
-    (* keep *)position_t [1:0] pilot_q;
-    (* keep *)position_t [1:0] next_q;
+    (* keep *) position_t [1:0] pilot_q;
+    (* keep *) position_t [1:0] next_q;
+    (* keep *) logic [HUNT_W-1:0] hunt_read_q;
+    (* keep *) logic [HUNT_W-1:0] hunt_last_q;
+    (* keep *) logic forward_copy_q;
 
     always_ff @(posedge clk_i) begin
-      pilot_q <= {next.pilot_pos, state_read_d.pilot_pos};
-      next_q  <= {next.pilot_next, state_read_d.pilot_next};
+      pilot_q     <= {next.pilot_pos, state_read_d.pilot_pos};
+      next_q      <= {next.pilot_next, state_read_d.pilot_next};
+      hunt_read_q <= state_read_d.hunt_left;
+      hunt_last_q <= next.hunt_left;
     end
 
-    assign pilot_copy[g] = pilot_q;
-    assign next_copy[g]  = next_q;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        forward_copy_q <= 1'b0;
+      end else begin
+        forward_copy_q <= forward_d;
+      end
+    end
+
+    assign pilot_copy[g]     = pilot_q;
+    assign next_copy[g]      = next_q;
+    assign hunt_copy_read[g] = hunt_read_q;
+    assign hunt_copy_last[g] = hunt_last_q;
+    assign forward_copy[g]   = forward_copy_q;
   end
 
   // Per-lane correction and pilot mask
