@@ -60,12 +60,16 @@ module pf_foe
   end
 
   // DEROTATION
+  // The two polarizations of a lane share its phase, so the Y rotator stores
+  // its phasor with an offset of one. Synthesis then keeps the two tables
+  // apart instead of driving both polarizations' products from one.
   for (genvar o = 0; o < POLS; o++) begin : g_derot_pol
     for (genvar k = 0; k < P; k++) begin : g_derot_lane
       pf_rotate #(
           .IN_W   (SYM_W),
           .OUT_W  (SYM_W),
-          .FORWARD(1'b0)
+          .FORWARD(1'b0),
+          .OFFSET (o)
       ) u_derot (
           .clk_i  (clk_i),
           .re_i   (y_q[ROTATE_AT][o][k].re),
