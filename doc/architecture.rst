@@ -347,14 +347,16 @@ and saturates it.
        selects of its shift are formed from ``foe_alpha``
    * - 9
      - average loop and block count, written back to the context's state;
-       the mean's shift, for DP-16-QAM from the count
+       the mean's shift, for DP-16-QAM from the count; the DP-8-QAM
+       warm-up flag (fewer than 64 blocks), from the registered count
    * - 10
      - mean (the average shifted down and rounded), its zero flag, and the
        CORDIC's pre-rotation signs and folded operands
    * - 11 to 24
      - CORDIC, one iteration per stage
    * - 25
-     - frequency from the angle, output registers
+     - frequency from the angle, zero for a DP-8-QAM block with the
+       warm-up flag; output registers
 
 The first product uses three multiplies in place of four, with
 ``re = e.re*(y.re + y.im) - y.im*(e.re - e.im)`` and
@@ -405,8 +407,9 @@ the pre-rotation ``X`` is ``|x| + |y|`` and ``Y`` is ``+-(|y| - |x|)``,
 which are single sums of the inputs with their signs in the operands and
 carry-ins. The signs and the sign-folded operands (the ones' complement of
 a negative input) are registered in stage 10, so every later stage holds
-one iteration. Stage 25 shifts the angle by the block's format and does not
-look at ``foe_en``, because the record carries the estimate whatever
+one iteration. Stage 25 shifts the angle by the block's format, gives 0 for
+a DP-8-QAM block of the first 64 of its generation, and does not look at
+``foe_en``, because the record carries the estimate whatever
 ``foe_en`` and ``pf_foe`` applies the gate.
 
 The estimator is split into modules of its own, so that each can be
@@ -444,8 +447,8 @@ with few ports.
    * - ``pf_foe_average``
      - 1
      - 7 to 10
-     - partial sums, block statistic, average loop, rounded mean and its
-       zero flag line
+     - partial sums, block statistic, average loop, rounded mean, and the
+       lines of its zero flag and of the DP-8-QAM warm-up flag
    * - ``pf_cordic``
      - 1
      - 10 to 24

@@ -587,6 +587,14 @@ found by the vectoring CORDIC below, and is 0 when both components of
 ``M_b`` are 0. The frequency ``f_b`` (16-bit turns per symbol) is taken from
 the angle as the table above gives, whatever ``foe_en``.
 
+For DP-8-QAM ``f_b`` is 0 while ``b < 64`` (``c_b <= 64``). Its statistic
+counts the inner pairs only, so the first blocks' mean is a few units and
+its angle swings by a few hundred turns per symbol from block to block. A
+record holds the estimate of its block for a whole update period and more,
+and in our runs an early swing of 200 turns per symbol applied over 16
+blocks put bit errors into a context that locked at block 46 on a channel
+without frequency offset.
+
 CORDIC, on 23-bit signed ``X = M.re``, ``Y = M.im`` and 16-bit angle ``a``:
 
 - If ``X < 0``: ``X = -X``, ``Y = -Y``, ``a = 32768``. Else ``a = 0``.

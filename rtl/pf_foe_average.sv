@@ -14,7 +14,8 @@ module pf_foe_average
     input  logic                     mean_valid_i,     // checks only
     output cordic_t                  mean_x_o,         // three cycles after q_i
     output cordic_t                  mean_y_o,
-    output logic                     zero_o            // mean of zero, beside the CORDIC's angle
+    output logic                     zero_o,           // mean of zero, beside the CORDIC's angle
+    output logic                     early_o           // count of 64 or less, beside zero_o
 );
 
   `include "pf_assert.svh"
@@ -25,10 +26,13 @@ module pf_foe_average
   localparam int unsigned BLOCKS_W = 2 ** ALPHA_W;  // blocks averaged, up to 2^15
   localparam int unsigned PART_LANES = SUB_SYMS;
   localparam int unsigned PARTS = P / PART_LANES;
+  localparam int unsigned WARM_BLOCKS = 64;  // DP-8-QAM frequency held at 0 up to this count
 
   `PF_STATIC_ASSERT(Parts, P % PART_LANES == 0, "partial sums need whole groups of lanes")
   `PF_STATIC_ASSERT(ShiftSelects, ALPHA_W == 4, "the one-hot shift selects cover four alpha bits")
   `PF_STATIC_ASSERT(ZeroLine, CORDIC_LAT >= 2, "zero flag line needs two stages")
+  `PF_STATIC_ASSERT(WarmCount, WARM_BLOCKS < 2 ** (BLOCKS_W - 1),
+                    "warm-up count past the saturated count")
 
   typedef logic signed [FOE_STAT_W-1:0] stat_t;
   typedef struct packed {
@@ -156,10 +160,19 @@ module pf_foe_average
       avg_alpha_q, pf_log2(count_next)
   ) : avg_alpha_q;
 
+  // WARM-UP FLAG
+  // The flag compares the registered count, which is below WARM_BLOCKS exactly when count_next
+  // is at most WARM_BLOCKS, so the increment stays off its path.
+  logic early;
+  logic early_q;
+
+  assign early = count_read_q < count_t'(WARM_BLOCKS);
+
   always_ff @(posedge clk_i) begin
     avg_q <= avg_next;
     mean_alpha_q <= mean_shift;
     mean_round_select_q <= pf_round_select_of(mean_shift);
+    early_q <= early;
   end
 
   // MEAN
@@ -172,6 +185,7 @@ module pf_foe_average
   logic round_im;
   logic mean_zero;
   logic [CORDIC_LAT-1:0] zero_line_q;
+  logic [CORDIC_LAT-1:0] early_line_q;
 
   assign mean_shifted.re = avg_q.re >>> mean_alpha_q;
   assign mean_shifted.im = avg_q.im >>> mean_alpha_q;
@@ -186,12 +200,14 @@ module pf_foe_average
       (round_im ? (mean_shifted.im == '1) : (mean_shifted.im == '0));
 
   always_ff @(posedge clk_i) begin
-    zero_line_q <= {zero_line_q[CORDIC_LAT-2:0], mean_zero};
+    zero_line_q  <= {zero_line_q[CORDIC_LAT-2:0], mean_zero};
+    early_line_q <= {early_line_q[CORDIC_LAT-2:0], early_q};
   end
 
   assign mean_x_o = CORDIC_W'(mean.re);
   assign mean_y_o = CORDIC_W'(mean.im);
   assign zero_o   = zero_line_q[CORDIC_LAT-1];
+  assign early_o  = early_line_q[CORDIC_LAT-1];
 
   // FUNCTIONS
   // A >>> alpha in two levels of one-hot selects. They come from their own registers rather
@@ -290,6 +306,7 @@ module pf_foe_average
   `PF_ASSERT(ForwardedAverage, $past(avg_forward) |-> avg_read_q == avg_state_q[avg_ctx_i])
   `PF_ASSERT(ForwardedCount, $past(avg_forward) |-> count_read_q == count_state_q[avg_ctx_i])
   `PF_ASSERT(CountSaturates, avg_valid_i |-> count_next <= count_t'(2 ** (BLOCKS_W - 1)))
+  `PF_ASSERT(EarlyCount, avg_valid_i |-> early == (count_next <= count_t'(WARM_BLOCKS)))
   `PF_ASSERT(AverageFitsRe, avg_valid_i |-> (wide_re == (FOE_AVG_W + 1)'(avg_next.re)))
   `PF_ASSERT(AverageFitsIm, avg_valid_i |-> (wide_im == (FOE_AVG_W + 1)'(avg_next.im)))
 

@@ -173,6 +173,7 @@ module pf_foe_est
   cordic_t mean_x;
   cordic_t mean_y;
   logic mean_zero;
+  logic mean_early;
 
   pf_foe_average u_average (
       .clk_i          (clk_i),
@@ -187,7 +188,8 @@ module pf_foe_est
       .mean_valid_i   (mean_valid),
       .mean_x_o       (mean_x),
       .mean_y_o       (mean_y),
-      .zero_o         (mean_zero)
+      .zero_o         (mean_zero),
+      .early_o        (mean_early)
   );
 
   // ANGLE
@@ -202,12 +204,17 @@ module pf_foe_est
 
   // FREQUENCY
   // A zero mean gives frequency 0, where the CORDIC would return the sum of its table.
+  // DP-8-QAM also gives 0 for its first 64 blocks, while its few inner pairs leave
+  // the mean too small for a steady angle.
   phase_t freq;
   phase_t [PAD:0] freq_q;
+  logic warming;
+
+  assign warming = mean_early && (angle_format == FMT_8QAM);
 
   always_comb begin
     freq = '0;
-    if (!mean_zero) begin
+    if (!mean_zero && !warming) begin
       freq = (angle_format == FMT_BPSK) ? phase_t'($signed(angle) >>> 1) :
           phase_t'($signed(angle) >>> 2);
     end

@@ -6,6 +6,9 @@ namespace {
 
 const int64_t atan_t[14] = {8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1};
 
+// Blocks from the restart block over which the DP-8-QAM estimate is held at zero
+const int64_t kQam8HeldBlocks = 64;
+
 // Shifts sv and sw per format
 const int V_SHIFT[4] = {6, 6, 6, 8};
 const int W_SHIFT[4] = {9, 9, 9, 11};
@@ -148,6 +151,9 @@ void Foe::estimate(const Config& cfg, int64_t n, const FrameState& frame, const 
   mean_ = {mean_of(average_.re, shift), mean_of(average_.im, shift)};
   const int64_t angle = (mean_.re == 0 && mean_.im == 0) ? 0 : cordic(mean_.re, mean_.im);
   frequency_ = frequency_of(cfg.format, angle);
+
+  // Hold DP-8-QAM at zero while its mean is a few units and its angle swings
+  if (cfg.format == FMT_8QAM && count_ <= kQam8HeldBlocks) frequency_ = 0;
 }
 
 SymBlock Foe::derotate(const Config& cfg, int64_t applied, const SymBlock& y,

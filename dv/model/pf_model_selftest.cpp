@@ -1296,6 +1296,69 @@ void test_ramp() {
   check(without.phase() == 0, "the estimate leaves Phi alone", 0, without.phase());
 }
 
+// DP-8-QAM ESTIMATE HELD AFTER THE RESTART BLOCK
+// Inner points turning by 0.002 turns per symbol (131 16-bit turns), with the same blocks
+// estimated as each format, and a restart at block 100
+void test_qam8_hold() {
+  const Params params;
+  const int syms = params.syms;
+  const double pi = std::acos(-1.0);
+  const int blocks = 180;
+  const int restart_at = 100;
+  std::mt19937 rng(11);
+  std::vector<SymBlock> input(blocks, SymBlock(2, std::vector<Cplx>(syms)));
+  for (int b = 0; b < blocks; ++b) {
+    for (int k = 0; k < syms; ++k) {
+      const double turn = 2 * pi * 0.002 * (int64_t(b) * syms + k);
+      for (int p = 0; p < 2; ++p) {
+        const double re = (rng() & 1) ? 128 : -128, im = (rng() & 1) ? 128 : -128;
+        input[b][p][k] = {std::llround(re * std::cos(turn) - im * std::sin(turn)),
+                          std::llround(im * std::cos(turn) + re * std::sin(turn))};
+      }
+    }
+  }
+
+  const char* names[4] = {"BPSK", "QPSK", "8-QAM", "16-QAM"};
+  char what[128];
+  for (int format = 0; format < 4; ++format) {
+    Config cfg;
+    cfg.format = format;
+    Foe foe(params);
+    Foe reference(params);  // same blocks as DP-QPSK, which shares the shifts
+    Config qpsk = cfg;
+    qpsk.format = FMT_QPSK;
+    int64_t held = 0, early_angles = 0, late_off = 0;
+    for (int b = 0; b < blocks; ++b) {
+      if (b == restart_at) foe.restart();
+      const int64_t c = b < restart_at ? b + 1 : b - restart_at + 1;
+      foe.estimate(cfg, b, FrameState(), input[b]);
+      const Cplx& mean = foe.mean();
+      const int64_t angle = mean == Cplx{} ? 0 : Foe::cordic(mean.re, mean.im);
+      const int64_t derived = Foe::frequency_of(format, angle);
+      const bool hold = format == FMT_8QAM && c <= 64;
+      std::snprintf(what, sizeof what, "%s block %d (c %lld) frequency", names[format], b,
+                    static_cast<long long>(c));
+      check(foe.frequency() == (hold ? 0 : derived), what, hold ? 0 : derived, foe.frequency());
+      if (hold) ++held;
+      if (hold && derived != 0) ++early_angles;
+      if (format == FMT_8QAM && !hold && std::llabs(derived - 131) > 8) ++late_off;
+
+      // The average and the mean run on during the hold
+      if (format == FMT_8QAM && b < restart_at) {
+        reference.estimate(qpsk, b, FrameState(), input[b]);
+        std::snprintf(what, sizeof what, "8-QAM block %d average as without the hold", b);
+        check_point(foe.average(), reference.average(), what);
+        check_point(foe.mean(), reference.mean(), what);
+      }
+    }
+    if (format == FMT_8QAM) {
+      check(held == 128, "8-QAM held for 64 blocks after each restart block", 128, held);
+      check(early_angles == 128, "8-QAM angle runs during the hold", 128, early_angles);
+      check(late_off == 0, "8-QAM estimate from block 64 near the offset", 0, late_off);
+    }
+  }
+}
+
 // RECORDS THROUGH THE UPDATE DELAY
 struct RecordRun {
   int groups = 2;
@@ -1524,6 +1587,7 @@ int main() {
   test_chain();
   test_frame_lag();
   test_ramp();
+  test_qam8_hold();
   test_records();
   if (g_failures) {
     std::printf("pf_model_selftest: %d failures\n", g_failures);

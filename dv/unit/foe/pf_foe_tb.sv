@@ -7,6 +7,7 @@ module pf_foe_tb;
   localparam int Blocks = 4000;
   localparam int SegmentBlocks = 40;
   localparam int LongGap = 40;
+  localparam int WarmBlocks = 64;
   localparam int WatchdogCycles = Blocks * (LongGap + 2) + 400;
 
   // CLOCK AND RESET
@@ -116,6 +117,10 @@ module pf_foe_tb;
   int wrapped_lanes;  // masked by a pilot of the frame before lane 0
   int zero_means;
   int format_blocks[4];
+  int warm_blocks;  // DP-8-QAM blocks with c_b <= 64
+  int warm_held;  // of those, blocks whose angle was not 0
+  int warm_last;  // DP-8-QAM block 63
+  int warm_first;  // DP-8-QAM block 64
 
   // Estimate of one block, f_b in 16-bit turns per symbol
   function automatic phase_t reference_estimate(input pf_desc_t desc, input sym_block_t yin);
@@ -124,6 +129,7 @@ module pf_foe_tb;
     longint mean_re;
     longint mean_im;
     longint angle;
+    phase_t estimate;
     int shift;
     int sv;
     int sw;
@@ -205,10 +211,23 @@ module pf_foe_tb;
     format_blocks[desc.cfg.format]++;
     if (mean_re == 0 && mean_im == 0) begin
       zero_means++;
-      return '0;
+      angle = 0;
+    end else begin
+      angle = cordic(mean_re, mean_im);
     end
-    angle = cordic(mean_re, mean_im);
-    return PHASE_W'(angle >>> ((desc.cfg.format == FMT_BPSK) ? 1 : 2));
+    estimate = PHASE_W'(angle >>> ((desc.cfg.format == FMT_BPSK) ? 1 : 2));
+
+    // DP-8-QAM holds the estimate at 0 while c_b <= 64
+    if (desc.cfg.format == FMT_8QAM) begin
+      if (blocks[c] == WarmBlocks) warm_last++;
+      if (blocks[c] == WarmBlocks + 1) warm_first++;
+      if (blocks[c] <= WarmBlocks) begin
+        warm_blocks++;
+        if (estimate != '0) warm_held++;
+        estimate = '0;
+      end
+    end
+    return estimate;
   endfunction
 
   // Derotation of one block by its applied frequency
@@ -424,6 +443,10 @@ module pf_foe_tb;
     masked_lanes = 0;
     wrapped_lanes = 0;
     zero_means = 0;
+    warm_blocks = 0;
+    warm_held = 0;
+    warm_last = 0;
+    warm_first = 0;
     derotation_checks = 0;
     estimate_checks = 0;
     back_to_back = 0;
@@ -522,6 +545,9 @@ module pf_foe_tb;
     if (masked_lanes == 0 || wrapped_lanes == 0)
       $fatal(1, "no pilot lane or no wrapped pilot pair masked");
     if (zero_means == 0) $fatal(1, "no zero mean");
+    if (warm_held == 0) $fatal(1, "no DP-8-QAM estimate held at 0 before block 64");
+    if (warm_last == 0 || warm_first == 0)
+      $fatal(1, "no DP-8-QAM generation ran through blocks 63 and 64");
     if (foe_off_blocks == 0) $fatal(1, "no block with foe_en clear and a frequency applied");
     if (back_to_back == 0 || interleaved == 0) $fatal(1, "no back-to-back or interleaved blocks");
     $display("PASS");
@@ -532,6 +558,8 @@ module pf_foe_tb;
         "foe: %0d restarts, %0d back to back, %0d interleaved, %0d foe_en clear, %0d pilot lanes (%0d wrapped), %0d zero means",
         restarts, back_to_back, interleaved, foe_off_blocks, masked_lanes, wrapped_lanes,
         zero_means);
+    $display("foe: %0d DP-8-QAM blocks held at 0 (%0d with an angle), %0d reached block 64",
+             warm_blocks, warm_held, warm_first);
     $finish;
   end
 
