@@ -165,8 +165,47 @@ are bound into every top-level run and into the context store bench.
    * - ``multi_context_isolation_formats``
      - the isolation test with the eight contexts in four formats
    * - ``update_delay_corner``
-     - one context on 32 slots with ``U = 16`` and ``D = 96`` in every format,
-       decision-directed and radius-directed
+     - one context fed at its full rate on every share from one to eight
+       groups (``D`` = 6 to 48), so that block ``n + D`` is issued 48 cycles
+       after block ``n``. Eight passes, one per share, run at the shortest
+       legal period or 4 blocks if that is longer (4 blocks up to five
+       groups, 8 from six). Both steps are one power of two lower for each
+       halving of the period below 16 blocks, and CMA lasts 32 blocks. The
+       passes go through the four formats twice, decision-directed and then
+       radius-directed, and each must leave CMA and hold its lock. Two more passes at the shortest periods of
+       one and two groups (1 and 2 blocks) are checked bit-exact only. Five
+       groups at 4 blocks keep all eight records pending
+   * - ``foe_track_adapt_off``
+     - records carry the frequency estimate whatever ``adapt_en``. A DP-QPSK
+       context with ``adapt_en`` clear from its restart must apply a nonzero
+       frequency, apply only zero-delta records and form no tap update. A
+       DP-16-QAM context beside it clears ``adapt_en`` in mid-run and must
+       apply zero-delta records after the commit. Both lock with no bit error
+       after lock on a channel with a frequency offset. A second pass holds
+       ``foe_en`` clear on a context that does not adapt, where the applied
+       frequency must still become nonzero, then sets ``foe_en`` by a commit
+       that must not restart the context, which must hold its lock
+   * - ``adapt_en_commit_groups``
+     - a commit that leaves the share unchanged keeps the context's groups.
+       Three contexts are laid out with free groups between them (groups 0,
+       1, 4 and 5 held), and commits of ``adapt_en`` alone land in traffic on
+       two of them. ``GROUP_OWNER`` and ``GROUP_STATE`` must read the same
+       after each, no commit may restart its context, and every context sends
+       all its blocks with its lock held and no drop
+   * - ``restart_after_freq``
+     - a DP-QPSK context on eight groups (``D`` = 48) with a frequency offset
+       restarts twice once its applied frequency has moved away from zero:
+       by a format commit to DP-16-QAM with the channel paused, and by a soft
+       reset in traffic. The restart block must write back zero frequency,
+       the centre-spike taps and an unlocked frame copy, which the model
+       checks on every beat from it on. Each relock must come within 2^16
+       symbols, and no bit error may follow the last relock
+   * - ``slips_groups``
+     - the slip files of DP-QPSK and DP-16-QAM (``slips_formats``) on one and
+       on eight groups (``D`` = 6 and 48), judged by the rules of
+       ``slips_formats``. The pilot unit corrects a slip from its own state
+       while the estimator's pilot mask follows the frame copy ``D`` blocks
+       behind
    * - ``commit_share_format_stalled``
      - one commit changes share and format while the context's queue is full
        and its sink stalled
@@ -233,9 +272,10 @@ channel ranges. The file changes from DP-QPSK at ``L`` = 32 ADC units to
 DP-16-QAM at ``L`` = 20 at symbol 32,800, frame position 32 of 64 (the
 generator's ``--format-change`` and ``--level-adc-after``). The context
 takes the recommended settings of each format at its level, so DP-16-QAM
-runs with ``mu_cma`` = 7 and ``mu_dd`` = 4, and both formats with
-``upd_log2`` = 4, ``cma_periods`` = 8 and ``foe_alpha`` = 10. The expected
-figures of ``make format_reconfig_28`` are:
+runs with ``mu_cma`` = 7, ``mu_dd`` = 3 with the half bit and
+``cma_periods`` = 64, DP-QPSK with ``cma_periods`` = 8, and both formats
+with ``upd_log2`` = 4 and ``foe_alpha`` = 10. The expected figures of
+``make format_reconfig_28`` are:
 
 - a DP-QPSK lock before the change,
 - the restart block at block 1,025, the first DP-16-QAM block,
@@ -246,8 +286,8 @@ figures of ``make format_reconfig_28`` are:
 - the 4-slot context bit-identical to the recorded pass, and every beat of
   both contexts bit-exact against the model.
 
-The test does not relock and is a known failure, with its figures under the
-known issues.
+Bit errors remain after the relock, so the test is a known failure, with
+its figures under the known issues.
 
 Causes of the pilot and format failures
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -363,14 +403,29 @@ runs the same case through the engine, bit-exact against the model.
 Unit benches
 ------------
 
-Only the context store and the FFE have benches of their own
-(``dv/unit``). The store bench checks taps and tails cycle by cycle against
-its own model for every update-to-issue distance from 4 to 95 cycles, one
-context back to back at ``D = 96``, A/B and A-gap-B-A patterns, restarts with
-updates in flight and every ``D`` from 12 to 96. A 5-group context at its
-shortest legal period (``U = 8``, ``D = 60``) with early writes fills all
-``PENDING`` slots, and the bench fails unless that and the 96-cycle spacing
-from a source block to its target are reached.
+The context store, the FFE, the frequency estimator, the phase search, the
+pilot unit, the demapper and the adaptation have benches of their own
+(``dv/unit``). The store bench is the one that exercises the loop's timing.
+It checks the taps, tails, applied frequency, frame copy and frame position
+of every block cycle by cycle against its own model. Every period end forms
+a record, with a zero delta when ``adapt_en`` is clear, and the bench
+switches ``adapt_en`` on and off without a restart. It covers:
+
+- every record-write-to-target-issue distance from 0 to 47 cycles, where 0
+  is a record written in its target's issue cycle and taken through the
+  forwarded push,
+- one context on all eight groups (``D`` = 48), issued back to back, so that
+  a target comes exactly 48 cycles after its source,
+- A/B and A-gap-B-A patterns, the latter also with bubbles,
+- every ``D`` from 6 to 48,
+- restarts at block distances 1 to 5 with records in flight,
+- a 5-group context at its shortest legal period (``U`` = 4, ``D`` = 30)
+  with early writes, which fills all ``PENDING`` slots.
+
+Among its other reach checks, the bench fails unless every distance, every
+``D``, the full ring, the 48-cycle spacing, an apply at distance zero seen
+inside the store and an applied record formed with ``adapt_en`` clear are
+reached.
 
 Formal proofs
 -------------
@@ -389,7 +444,9 @@ property is also written as concurrent assertions in the checker modules of
    * - service bound, exclusive groups, commits never move other contexts
      - ``pf_sched``
      - proved by k-induction
-   * - each update applied once, in order, at block ``n + D``
+   * - each record applied once, in order, at block ``n + D`` with its
+       frequency and frame state, also when written in its target's issue
+       cycle
      - ``pf_ctx_store``
      - proved by k-induction, depth 4
    * - per-context order and count through egress
@@ -441,9 +498,9 @@ hit in ``build/coverage/holes.txt``.
      - format by step on a data symbol or on a pilot, 8 crossed
      - each step that a slip test finds corrected
    * - ``gap_cg``
-     - distance 1 to ``4*R*8``
-     - every beat of a 32-slot context, once per block behind it whose
-       update is pending, up to the ``D`` read from ``LIVE``
+     - distance 1 to 48 (``UPDATE_PERIODS * GROUPS``)
+     - every beat of a 32-slot context, once per period end behind it whose
+       record is pending, up to the ``D`` read from ``LIVE``
    * - ``commit_cg``
      - format before by format after, 16 crossed
      - a format or share commit requested with traffic, past the pilots of
@@ -463,10 +520,13 @@ hit in ``build/coverage/holes.txt``.
        soft reset in traffic, soft reset with the head presented, first beat
        after a soft reset, a ``cma_periods`` commit once the generation's
        blocks reach egress, an ``rde`` or ``cma_periods`` commit whose first
-       block is not the first of its update period, and ``adapt_en`` set on
+       block is not the first of its update period, ``adapt_en`` set on
        a context whose generation had at least ``cma_periods`` period ends
-       with it clear
-     - the testbench's tasks, and the beats of the first block of each epoch
+       with it clear, a record with a zero delta applied
+       (``zero_delta_record_applied``), and a record that changed the applied
+       frequency at its target block (``frequency_changed_at_target``)
+     - the testbench's tasks, the beats of the first block of each epoch, and
+       for the two record bins the model's counts at every checked beat
    * - ``ports_cg``
      - bad TDEST, APB error on a read and on a write, first cycle after the
        global reset with a beat, an APB setup read or write, or an APB access
@@ -500,6 +560,25 @@ These runs are not part of ``make test`` and are run by name.
   of the first block that ends in lock, and fail a channel that never locks
   or locks after 65,536 of its symbols.
 
+The bit-exact BER must lie within 10% of the floating-point BER on the
+same vectors, and a comparison needs at least 400 errors in the
+floating-point count to resolve that bound. The standard deviation of a
+count ``N`` is ``sqrt(N)``, so 400 errors resolve 10% at two sigma and 100
+only at one. ``pf_accuracy.py`` enforces the count. A run that falls short
+of it is run again on the same channel, seed and settings with 2 to 32
+times the blocks, the shortest length at which the count so far projects to
+500 errors, and the comparison is made on that run. A run that still counts
+fewer than 400 errors fails its BER comparison, also when both models count
+none. The longer run draws its channel afresh, so its lock symbol is that
+of the longer realization. The reference channel of ``make accuracy``
+counts about 22,000 errors and needs no lengthening.
+
+A channel of ``make channel-ranges`` passes when both of its runs lock
+within 65,536 symbols and hold lock, and the lower-SNR run passes the BER
+comparison under the count rule. The higher-SNR run is judged on lock only.
+``py_accuracy`` in ``make test`` checks the count rule and the lengthening
+with the bit-exact model replaced by the floating-point output.
+
 Adaptation misses and their causes
 ----------------------------------
 
@@ -507,6 +586,8 @@ We ran each miss on the same vectors in the floating-point model before
 changing anything. A script that rebuilds the testbench's random source
 gives the same error counts in the bit-exact model as the engine, so every
 case below was worked in the two models and then confirmed in the engine.
+The last two rows and the notes on the shortened loop come from the
+floating-point model alone.
 
 .. list-table::
    :header-rows: 1
@@ -550,9 +631,12 @@ case below was worked in the two models and then confirmed in the engine.
        in both models
      - The update period. At one group the tap loop lags by ``D + U/2``
        blocks, and ``U`` = 16 is the larger part.
-     - ``upd_log2`` = 2 at one group, with both steps two lower and
-       ``cma_periods`` four times higher (tap updates in the interface
-       specification). DP-QPSK takes the same rule.
+     - ``upd_log2`` = 2 at one group, with both steps two lower (tap
+       updates in the interface specification). DP-QPSK takes the same rule.
+       With the shortened loop both formats take ``cma_periods`` 64 there
+       instead of 256. The longer CMA time lost lock once or twice on
+       DP-QPSK seeds 2 and 4 at 100 kHz, with up to 34 slips, and 64 periods
+       lose none.
    * - ``channel-ranges``: DP-16-QAM at 32 slots, 50 ps DGD and 100 kHz SOP
        rotation
      - The update delay, and on top of it the saturation of the CMA error in
@@ -582,7 +666,9 @@ case below was worked in the two models and then confirmed in the engine.
        pilot-masked statistic (next row) this locked the channel at symbol
        20,512 at 20 and 24 dB, and 4 of 8 seeds of it (1 of 8 with the
        earlier settings). With the update delay forced to 48 blocks all 8
-       seeds locked, so the delay stays the limit.
+       seeds locked, so the delay stays the limit. The shortened loop has
+       that delay at eight groups, and the floating-point model locks the
+       channel on seeds 1 to 3 at both SNRs (table below).
    * - ``channel-ranges``: DP-16-QAM at 100 kHz SOP rotation on 4 slots at
        10 and 50 ps and on 32 slots at 10 ps, with the frequency estimate
        on; the estimate read 2 to 16 times the 5 MHz offset after
@@ -613,3 +699,235 @@ case below was worked in the two models and then confirmed in the engine.
        running on, 13 of the 16 channel ranges pass in both models (14 with
        the restart or with three quarters dropped, each failing a different
        pair of DP-16-QAM channels). The figures are in the README.
+   * - ``channel-ranges`` with the shortened loop: DP-16-QAM at 4 slots and
+       100 kHz SOP rotation on seed 2, at 10 and 50 ps
+     - Not found. No setting we tried locks the channel at 20 dB: ``mu_cma``
+       4 to 6 (4, and 4 with the half bit, diverge), ``mu_dd`` 1 to 3,
+       update periods of 1, 2 and 4 blocks and 64 to 512 CMA periods. With
+       the estimate off it does not lock either, so the delayed frequency is
+       not the cause. Of the four seeds we tuned on, seed 4 fails in the
+       same way and seeds 1 and 3 pass.
+     - None. The channel stays a known failure at one group.
+   * - ``format_reconfig_28`` on the floating-point model: DP-16-QAM at seven
+       groups (``D`` = 42), 50 ps, 100 kHz, 500 kHz linewidth, 24 dB, run
+       from the restart block with the test's settings
+     - The CMA time and the decision-directed step. With ``cma_periods`` 8
+       (128 blocks) the model never relocks on seeds 1 to 3, at 6 or at 7
+       blocks per group. With 64 periods it relocks at 17,408 to 23,296
+       symbols, but ``mu_dd`` 4 leaves 475 to 902 bit errors in the last
+       16,864 symbols of the file, at an output SNR of 14.4 to 15.0 dB.
+       Larger decision-directed steps track the channel better: 4 to 10
+       errors with ``mu_dd`` 3, 1 to 3 with ``mu_dd`` 3 and the half bit, and
+       266 to 504 with ``mu_dd`` 2.
+     - ``cma_periods`` 64 and ``mu_dd`` 3 with the half bit, keeping
+       ``mu_cma`` 7. The test's rule of no bit error after the relock is
+       still not met in the floating-point model, so the test stays a known
+       failure.
+
+Shortened loop in the floating-point model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We put the shortened loop into the floating-point model ahead of the RTL.
+Every period end leaves a record with the tap update, the frequency estimate
+after that block and the frame state, the record applies at block ``n + D``
+with ``D`` = 6 blocks per group, and each block is derotated with the
+frequency of the last applied record. The reference point of the accuracy
+runs is unchanged by it (BER 2.02e-2 at 14.2 dB, against 2.01e-2 with the
+longer loop). We ran the 16 channels of ``make channel-ranges`` on seeds 1
+to 3 (``make channel-ranges-float``), and with the fallback delay of 7
+blocks per group (``make channel-ranges-float7``) on seed 1, adding seeds 2
+and 3 for the two 100 kHz DP-16-QAM channels at 32 slots. The receiver
+settings are those of ``dv/py/pf_ranges.py``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - Groups
+     - ``upd_log2``
+     - ``mu_cma``
+     - ``mu_dd``
+     - ``cma_periods``
+   * - DP-QPSK
+     - 1
+     - 2
+     - 2
+     - 1
+     - 64
+   * - DP-QPSK
+     - 8
+     - 4
+     - 4
+     - 3
+     - 64
+   * - DP-16-QAM
+     - 1
+     - 2
+     - 5
+     - 2
+     - 64
+   * - DP-16-QAM
+     - 8
+     - 4
+     - 8, half bit
+     - 3
+     - 64
+   * - DP-16-QAM (``format_reconfig_28``)
+     - 7
+     - 4
+     - 7
+     - 3, half bit
+     - 64
+
+The half bit on ``mu_dd`` 4 at eight groups gave two to three times the BER
+after the warm-up of ``mu_dd`` 3 on the 50 ps, 100 kHz channel (1.0e-3 to 1.2e-3
+against 4.2e-4 to 4.6e-4 at 20 dB), and ``mu_cma`` 7 there locked sooner
+but left a BER of up to 5.1e-2 with ``mu_dd`` 4. A channel passes when
+the model locks within 65,536 symbols and holds lock after the warm-up in
+both runs. The lock symbol and the BER counted from lock are those of seed
+1, and the BER includes the convergence that follows lock.
+
+.. list-table:: Floating-point model, 20 or 11 dB / 24 or 14 dB
+   :header-rows: 1
+
+   * - Channel
+     - Lock, ``D`` = 6 per group
+     - BER from lock
+     - Seeds passed
+     - Lock, ``D`` = 7 per group
+     - BER from lock
+     - Seeds passed
+   * - DP-QPSK, 4 slots, 10 ps, 10 kHz
+     - 608 / 608
+     - 3.6e-04 / 0.0e+00
+     - 3 of 3
+     - 608 / 608
+     - 3.8e-04 / 0.0e+00
+     - 1 of 1
+   * - DP-QPSK, 4 slots, 10 ps, 100 kHz
+     - 608 / 608
+     - 7.9e-04 / 1.4e-05
+     - 3 of 3
+     - 608 / 608
+     - 8.2e-04 / 1.4e-05
+     - 1 of 1
+   * - DP-QPSK, 4 slots, 50 ps, 10 kHz
+     - 608 / 608
+     - 4.0e-04 / 0.0e+00
+     - 3 of 3
+     - 608 / 608
+     - 4.0e-04 / 0.0e+00
+     - 1 of 1
+   * - DP-QPSK, 4 slots, 50 ps, 100 kHz
+     - 608 / 608
+     - 8.3e-04 / 1.4e-05
+     - 3 of 3
+     - 608 / 608
+     - 8.7e-04 / 1.6e-05
+     - 1 of 1
+   * - DP-QPSK, 32 slots, 10 ps, 10 kHz
+     - 608 / 608
+     - 3.5e-04 / 2.0e-06
+     - 3 of 3
+     - 608 / 608
+     - 3.6e-04 / 2.0e-06
+     - 1 of 1
+   * - DP-QPSK, 32 slots, 10 ps, 100 kHz
+     - 608 / 608
+     - 4.5e-04 / 6.1e-06
+     - 3 of 3
+     - 608 / 608
+     - 4.6e-04 / 6.1e-06
+     - 1 of 1
+   * - DP-QPSK, 32 slots, 50 ps, 10 kHz
+     - 8,224 / 4,640
+     - 1.0e-03 / 2.6e-04
+     - 3 of 3
+     - 4,960 / 4,896
+     - 2.4e-03 / 2.1e-04
+     - 1 of 1
+   * - DP-QPSK, 32 slots, 50 ps, 100 kHz
+     - 8,224 / 4,832
+     - 2.4e-03 / 7.9e-04
+     - 3 of 3
+     - 7,904 / 4,896
+     - 2.1e-03 / 5.8e-04
+     - 1 of 1
+   * - DP-16-QAM, 4 slots, 10 ps, 10 kHz
+     - 1,440 / 1,504
+     - 1.4e-03 / 6.8e-04
+     - 3 of 3
+     - 1,440 / 1,568
+     - 1.4e-03 / 6.0e-04
+     - 1 of 1
+   * - DP-16-QAM, 4 slots, 10 ps, 100 kHz
+     - 5,024 / 1,568
+     - 4.8e-03 / 2.3e-03
+     - 2 of 3
+     - never / 4,576
+     - -- / 2.8e-03
+     - 0 of 1
+   * - DP-16-QAM, 4 slots, 50 ps, 10 kHz
+     - 1,696 / 1,568
+     - 1.7e-03 / 5.8e-04
+     - 3 of 3
+     - 1,696 / 1,568
+     - 2.5e-03 / 5.8e-04
+     - 1 of 1
+   * - DP-16-QAM, 4 slots, 50 ps, 100 kHz
+     - 5,024 / 4,320
+     - 8.9e-03 / 2.9e-03
+     - 2 of 3
+     - never / 4,256
+     - -- / 4.0e-03
+     - 0 of 1
+   * - DP-16-QAM, 32 slots, 10 ps, 10 kHz
+     - 6,752 / 6,752
+     - 1.2e-04 / 1.1e-05
+     - 3 of 3
+     - 7,008 / 7,008
+     - 1.6e-04 / 3.5e-05
+     - 1 of 1
+   * - DP-16-QAM, 32 slots, 10 ps, 100 kHz
+     - 6,752 / 6,752
+     - 6.6e-04 / 1.5e-04
+     - 3 of 3
+     - 7,008 / 7,008
+     - 9.3e-04 / 2.8e-04
+     - 3 of 3
+   * - DP-16-QAM, 32 slots, 50 ps, 10 kHz
+     - 15,392 / 15,136
+     - 5.6e-03 / 3.3e-03
+     - 3 of 3
+     - 19,360 / 17,376
+     - 7.4e-04 / 1.9e-03
+     - 1 of 1
+   * - DP-16-QAM, 32 slots, 50 ps, 100 kHz
+     - 15,584 / 19,168
+     - 1.9e-02 / 4.9e-03
+     - 3 of 3
+     - 15,136 / 15,584
+     - 1.7e-02 / 9.5e-03
+     - 3 of 3
+   * - DP-16-QAM, 28 slots, 50 ps, 100 kHz, 500 kHz linewidth
+       (``format_reconfig_28`` from its restart block, judged by the test's
+       rules)
+     - -- / 20,992
+     - -- / 5.3e-03
+     - 0 of 3
+     - -- / 21,952
+     - -- / 5.3e-03
+     - 0 of 3
+
+With the shortened loop 14 of the 16 channels pass on all three seeds at 6
+blocks per group. DP-16-QAM at 32 slots, 50 ps and 100 kHz is among them,
+which never locked with the longer loop. The two DP-16-QAM channels at 4
+slots and 100 kHz fail on seed 2 (the miss above). At 7 blocks per group
+the same 14 channels pass, and the two 4-slot channels fail on seed 1 as
+well, which never locks at 20 dB there. The
+``format_reconfig_28`` channel relocks on every seed at both delays, but the
+test's rule of no bit error after the relock fails on every seed: 1 to 3
+errors in the last 16,864 symbols at 6 blocks per group and 31 to 119 at 7.
+With the bit-exact model of the shortened loop, ``make channel-ranges``
+passes all 16 channels on seed 1, and the reference point gives a bit-exact
+BER 0.4% below the floating-point one and an output SNR 0.02 dB above it.

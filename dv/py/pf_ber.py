@@ -41,7 +41,9 @@ def parser():
     group = p.add_argument_group("receiver")
     group.add_argument("--taps", type=int, default=11)
     group.add_argument("--phases", type=int, default=16)
-    group.add_argument("--groups", type=int, default=4, help="update delay D is 12 blocks per group")
+    group.add_argument("--groups", type=int, default=4, help="update delay D is UPDATE_PERIODS blocks per group")
+    group.add_argument("--update-periods", type=int, default=6, choices=(6, 7),
+                       help="UPDATE_PERIODS, 7 for the fallback")
     group.add_argument("--upd-log2", type=int, default=4)
     group.add_argument("--mu-cma", type=float, default=model.Settings.mu_cma)
     group.add_argument("--mu-dd", type=float, default=model.Settings.mu_dd)
@@ -92,8 +94,8 @@ def run(args):
     level = args.sym_level or model.FFE_GAIN * capture.meta["level_adc"]
     settings = model.Settings(
         format=args.format, syms=args.syms_per_block, taps=args.taps, phases=args.phases,
-        groups=args.groups, upd_log2=args.upd_log2, mu_cma=args.mu_cma, mu_dd=args.mu_dd,
-        mu_cma_half=args.mu_cma_half, mu_dd_half=args.mu_dd_half,
+        groups=args.groups, update_periods=args.update_periods, upd_log2=args.upd_log2, mu_cma=args.mu_cma,
+        mu_dd=args.mu_dd, mu_cma_half=args.mu_cma_half, mu_dd_half=args.mu_dd_half,
         adapt_en=not args.no_adapt, cma_periods=args.cma_periods,
         cma_radius=args.cma_radius or model.cma_radius(args.format, level), sym_level=level,
         foe_alpha=args.foe_alpha, foe_en=not args.no_foe, pilot_period=args.pilot_period, rde=args.rde)

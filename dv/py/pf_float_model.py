@@ -13,6 +13,7 @@ MOMENT = {"bpsk": 1.0, "qpsk": 2.0, "8qam": 52 / 6, "16qam": 13.2}        # E|a|
 
 INNER_PAIR = 8  # |v|^2 bound of two DP-8-QAM inner points over level^4, twice their own
 RING_BOUNDS = (6, 14)  # DP-16-QAM |y|^2 bounds over level^2 of the inner and the outer ring
+QAM8_HELD_BLOCKS = 64  # DP-8-QAM estimate held at zero over the first blocks
 
 HUNT, VERIFY, LOCKED = range(3)
 MAX_UPDATES = 4095  # the count of updates formed saturates here
@@ -26,7 +27,7 @@ class Settings:
     phases: int = 16
     adapt_syms: int = 4         # S
     sub_syms: int = 8
-    rounds: int = 3             # R
+    update_periods: int = 6     # M in D = M*groups, 8-cycle periods
     groups: int = 4
     upd_log2: int = 4
     mu_cma: float = 4
@@ -44,7 +45,7 @@ class Settings:
 
     @property
     def delay(self):
-        return 4 * self.rounds * self.groups
+        return self.update_periods * self.groups
 
     @property
     def period(self):
@@ -238,9 +239,11 @@ class Receiver:
         self.gradient = np.zeros_like(self.taps)
         self.updates = 0            # formed in this generation, saturating at MAX_UPDATES
         self.mode = "cma"           # of the period of the last block
-        self.pending = {}
-        self.pending_frame = {}
-        self.frame = (False, 0)     # (locked, qp) carried by the last applied update
+        self.pending = {}           # target block: (delta, freq, frame)
+        self.frame = (False, 0)     # (locked, qp) of the last applied record
+        self.applied_frequency = 0.0
+        self.derotation = 0.0
+        self.estimate = 0.0
         self.block_index = 0
         self.last_output = np.zeros(2, complex)
         self.foe_average = 0.0
@@ -261,7 +264,7 @@ class Receiver:
         return FFE_GAIN * np.einsum("oit,ikt->ok", self.taps, windows), windows
 
     def pilot_pairs(self):
-        """Lanes whose pair holds a pilot, by the frame state of the last applied update."""
+        """Lanes whose pair holds a pilot, by the frame state of the last applied record."""
         cfg = self.cfg
         locked, qp = self.frame
         if not locked or not cfg.pilot_period:
@@ -296,7 +299,13 @@ class Receiver:
         self.pilot_masked = self.frame[0] and bool(cfg.pilot_period)
         self.statistic = statistic
         self.foe_average += (statistic - self.foe_average) / 2 ** cfg.foe_alpha
-        frequency = np.angle(self.foe_average) / cfg.power if cfg.foe_en else 0.0
+        self.estimate = np.angle(self.foe_average) / cfg.power
+        # Hold DP-8-QAM at zero while its angle still swings from block to block
+        if cfg.format == "8qam" and self.block_index < QAM8_HELD_BLOCKS:
+            self.estimate = 0.0
+
+        # The block is turned by the frequency of the last applied record, not by its own estimate
+        frequency = self.derotation = self.applied_frequency if cfg.foe_en else 0.0
         phase = self.carrier + frequency * np.arange(1, cfg.syms + 1)
         self.carrier = np.angle(np.exp(1j * (self.carrier + cfg.syms * frequency)))
         return y * np.exp(-1j * phase), phase
@@ -348,25 +357,23 @@ class Receiver:
         n = self.block_index
         if (n + 1) % cfg.period:
             return None
-        target = None
+        delta = np.zeros_like(self.taps)
         if cfg.adapt_en:
             self.updates = min(self.updates + 1, MAX_UPDATES)
             delta = self.gradient * step(cfg, self.mode != "dd") * 2.0 ** -20
             if constrained:
                 delta[1, 1] = np.conj(delta[0, 0, ::-1])
                 delta[1, 0] = -np.conj(delta[0, 1, ::-1])
-            target = n + cfg.delay
-            self.pending[target] = self.pending.get(target, 0) + delta
         self.gradient = np.zeros_like(self.taps)
-        return target
+        return delta
 
     def block(self, samples):
         """One ingress block (2, 2P) in ADC units. Returns the lanes of its output."""
         cfg = self.cfg
         n = self.block_index
         if n in self.pending:
-            self.taps += self.pending.pop(n)
-            self.frame = self.pending_frame.pop(n)
+            delta, self.applied_frequency, self.frame = self.pending.pop(n)
+            self.taps += delta
         # A commit of rde or cma_periods that lands mid-period takes effect at the next period
         if n % cfg.period == 0:
             self.mode = self.period_mode()
@@ -375,7 +382,7 @@ class Receiver:
         z, phi = self.foe(y)
         s, bps_angle = self.bps(z)
         theta = phi + bps_angle
-        target = self.adapt(y, s, theta, windows)
+        delta = self.adapt(y, s, theta, windows)
 
         output = s.copy()
         removed = np.zeros(cfg.syms, bool)
@@ -386,12 +393,13 @@ class Receiver:
                 output[0, k], output[1, k], removed[k] = self.lock.lane(s[0, k], s[1, k], tuple(quadrants[k]))
                 locked[k] = self.lock.state == LOCKED
 
-        # The update leaves with the frame state after the block's last lane
-        if target is not None:
+        # Every period end leaves a record with the frame state after the block's last lane
+        if delta is not None:
             state = self.lock is not None and self.lock.state == LOCKED
-            self.pending_frame[target] = (state, getattr(self.lock, "pilot", 0))
+            frame = (state, getattr(self.lock, "pilot", 0))
+            self.pending[n + cfg.delay] = (delta, self.estimate, frame)
         self.block_index += 1
         return {"y": y, "s": s, "output": output, "removed": removed, "locked": locked,
                 "metrics": metrics(output, cfg.format, cfg.sym_level), "cma": self.mode == "cma",
-                "frequency": np.angle(self.foe_average) / cfg.power, "statistic": self.statistic,
-                "average": self.foe_average, "pilot_masked": self.pilot_masked}
+                "frequency": self.estimate, "derotation": self.derotation,
+                "statistic": self.statistic, "average": self.foe_average, "pilot_masked": self.pilot_masked}

@@ -85,7 +85,7 @@ def first_updates(**halves):
     noise = np.random.default_rng(5).normal(0, 30, (2, 2, 16, 2))
     for samples in noise[..., 0] + 1j * noise[..., 1]:
         receiver.block(samples)
-    return [receiver.pending[settings.delay + n] for n in range(2)]
+    return [receiver.pending[settings.delay + n][0] for n in range(2)]
 
 
 whole = first_updates()
@@ -122,6 +122,106 @@ check("cma_periods lowered mid-period waits for the next period", modes == ["cma
 modes, updates = period_modes({12: {"adapt_en": True}}, cma_periods=2, adapt_en=False)
 check("count frozen while adapt_en is clear", updates[:12] == [0] * 12 and updates[15] == 1 and updates[19] == 2)
 check("CMA first once adapt_en is set", modes == ["cma"] * 20 + ["dd"] * 4)
+
+# UPDATE DELAY AND RECORDS
+check("D is six blocks per group", [model.Settings(groups=g).delay for g in (1, 4, 8)] == [6, 24, 48])
+check("D is seven blocks per group on the fallback",
+      [model.Settings(groups=g, update_periods=7).delay for g in (1, 8)] == [7, 56])
+
+
+def record_run(blocks=40, **settings):
+    """Two groups (D = 12) on U = 4, offset 0.05 rad per symbol, with the taps and results of every block."""
+    settings = model.Settings(format="qpsk", syms=8, groups=2, upd_log2=2, foe_alpha=2, **settings)
+    receiver = model.Receiver(settings)
+    generator = np.random.default_rng(7)
+    symbols = generator.choice([-32, 32], (blocks, 2, 8)) + 1j * generator.choice([-32, 32], (blocks, 2, 8))
+    taps, results, records = [], [], {}
+    for b in range(blocks):
+        samples = np.zeros((2, 16), complex)
+        samples[:, ::2] = symbols[b] * np.exp(0.05j * (b * 8 + np.arange(8)))
+        samples += generator.normal(0, 4, samples.shape) + 1j * generator.normal(0, 4, samples.shape)
+        results.append(receiver.block(samples))
+        taps.append(receiver.taps.copy())
+        records.update({target: record for target, record in receiver.pending.items() if target not in records})
+    return settings, taps, results, records
+
+
+settings, taps, results, records = record_run()
+ends = [b for b in range(40) if (b + 1) % settings.period == 0]
+check("a record for every period end, due at n + D", sorted(records) == [b + settings.delay for b in ends])
+check("each record carries the estimate after its block",
+      all(records[b + settings.delay][1] == results[b]["frequency"] for b in ends))
+first = ends[0] + settings.delay
+spike = model.Receiver(settings).taps
+check("taps held until the first record's block", all(np.array_equal(t, spike) for t in taps[:first]))
+check("taps of block n + D take the record of block n",
+      np.allclose(taps[first], spike + records[first][0]) and not np.array_equal(taps[first], spike))
+check("derotation zero before the first record", all(r["derotation"] == 0 for r in results[:first]))
+check("derotation of block n + D is the estimate after block n",
+      all(results[b + settings.delay]["derotation"] == results[b]["frequency"]
+          for b in ends if b + settings.delay < 40) and results[first]["derotation"] != 0)
+check("derotation holds between records",
+      all(results[b]["derotation"] == results[b - 1]["derotation"] for b in range(first + 1, 40)
+          if (b - first) % settings.period))
+
+_, frozen_taps, frozen, frozen_records = record_run(adapt_en=False)
+check("records with zero taps while adapt_en is clear",
+      sorted(frozen_records) == sorted(records) and all(not np.any(r[0]) for r in frozen_records.values())
+      and all(np.array_equal(t, spike) for t in frozen_taps))
+check("frequency applied while adapt_en is clear",
+      frozen[first]["derotation"] == frozen[ends[0]]["frequency"] != 0)
+_, _, off, off_records = record_run(foe_en=False)
+check("foe_en clear derotates by zero, records still carry the estimate",
+      all(r["derotation"] == 0 for r in off) and off_records[first][1] == results[ends[0]]["frequency"])
+
+
+def ramp(frequency, carrier):
+    """Phases of one block of ones turned by the applied frequency, and the carrier after it."""
+    receiver = model.Receiver(model.Settings(syms=8))
+    receiver.applied_frequency, receiver.carrier = frequency, carrier
+    _, phase = receiver.foe(np.ones((2, 8), complex))
+    return phase, receiver.carrier
+
+
+phase, carrier = ramp(0.1, 0.25)
+check("phase ramp Phi + (k+1) g", np.allclose(phase, 0.25 + 0.1 * np.arange(1, 9)))
+check("Phi advances by P g", np.isclose(carrier, 0.25 + 0.8))
+check("a fresh receiver starts from F = 0 and Phi = 0", ramp(0.0, 0.0)[1] == 0
+      and model.Receiver(model.Settings()).applied_frequency == 0 and not model.Receiver(model.Settings()).frame[0])
+
+
+# DP-8-QAM ESTIMATE HELD OVER THE FIRST BLOCKS
+def inner_run(fmt, blocks=80):
+    """Inner points turning by 0.02 rad per symbol with the taps held, U = 4 and D = 12."""
+    settings = model.Settings(format=fmt, syms=8, groups=2, upd_log2=2, foe_alpha=2, adapt_en=False)
+    receiver = model.Receiver(settings)
+    generator = np.random.default_rng(3)
+    results, records = [], {}
+    for b in range(blocks):
+        symbols = generator.choice([-32, 32], (2, 8)) + 1j * generator.choice([-32, 32], (2, 8))
+        samples = np.zeros((2, 16), complex)
+        samples[:, ::2] = symbols * np.exp(0.02j * (b * 8 + np.arange(8)))
+        results.append(receiver.block(samples))
+        records.update({target: record for target, record in receiver.pending.items() if target not in records})
+    return settings, results, records
+
+
+settings, held, held_records = inner_run("8qam")
+_, free, _ = inner_run("qpsk")
+check("8-QAM estimate zero for blocks 0 to 63", all(r["frequency"] == 0 for r in held[:64]))
+check("8-QAM estimate from the angle from block 64",
+      all(h["frequency"] == f["frequency"] for h, f in zip(held[64:], free[64:]))
+      and all(abs(h["frequency"] - 0.02) < 0.005 for h in held[64:]))
+check("8-QAM average runs during the hold",
+      all(np.isclose(h["average"], f["average"]) for h, f in zip(held, free))
+      and all(abs(np.angle(f["average"]) / 4 - 0.02) < 0.005 for f in free[8:64]))
+check("QPSK estimate not held", all(f["frequency"] != 0 for f in free[:64]))
+delay = settings.delay
+check("8-QAM records carry zero up to block 63 and the estimate after it",
+      all(held_records[b + delay][1] == 0 for b in range(3, 64, 4))
+      and held_records[67 + delay][1] == held[67]["frequency"] != 0)
+check("8-QAM derotation zero until the record of block 67 applies",
+      all(r["derotation"] == 0 for r in held[:67 + delay]) and held[67 + delay]["derotation"] != 0)
 
 # PILOT LANES OF THE FREQUENCY STATISTIC
 def pilot_lanes(period, n, qp, locked=True):
@@ -198,24 +298,28 @@ def frame_run(fmt, blocks, adapt_off=None):
         result["expected_masked"] = frame[0]
         results.append(result)
         lock_after.append(receiver.lock.state == model.LOCKED)
-        if (b + 1) % settings.period == 0 and receiver.cfg.adapt_en:
+        if (b + 1) % settings.period == 0:
             carried[b + settings.delay] = (lock_after[-1], receiver.lock.pilot)
     return results, lock_after
 
 
+settings_delay = model.Settings(groups=1).delay
 for fmt in model.FORMATS:
     results, lock_after = frame_run(fmt, 60)
     masked = [r["pilot_masked"] for r in results]
     onset = masked.index(True) if True in masked else None
     first_locked_end = next(b for b in range(15, 60, 16) if lock_after[b])
-    check(f"{fmt} masked from block {onset}, {first_locked_end} + D", onset == first_locked_end + 12
+    check(f"{fmt} masked from block {onset}, {first_locked_end} + D", onset == first_locked_end + settings_delay
           and masked == [r["expected_masked"] for r in results])
     before = results[onset - 1]["average"]
     expected = before + (results[onset]["statistic"] - before) / 2 ** model.Settings.foe_alpha
     check(f"{fmt} average runs on at block {onset}",
           np.isclose(results[onset]["average"], expected) and not np.isclose(results[onset - 1]["average"], 0))
-    results, _ = frame_run(fmt, 60, adapt_off=0)
-    check(f"{fmt} unmasked with adapt_en clear", not any(r["pilot_masked"] for r in results))
+    # The frame copy comes with every record, so the mask does not wait for adapt_en
+    frozen, _ = frame_run(fmt, 60, adapt_off=0)
+    check(f"{fmt} masked with adapt_en clear as with it set",
+          [r["pilot_masked"] for r in frozen] == [r["expected_masked"] for r in frozen]
+          and True in [r["pilot_masked"] for r in frozen])
 
 # LABELS AGAINST THE GENERATOR
 for fmt in model.FORMATS:

@@ -1,16 +1,16 @@
 # PYTHON UNIT TESTS
-# Both scripts run in "make test" with the same result files as the benches.
+# The scripts run in "make test" with the same result files as the benches.
 PF_PY_ENV := OMP_NUM_THREADS=2 OPENBLAS_NUM_THREADS=2
 
-.PHONY: py_channel py_float_model
-py_channel py_float_model: py_%: dv/py/test_pf_%.py
+.PHONY: py_channel py_float_model py_accuracy
+py_channel py_float_model py_accuracy: py_%: dv/py/test_pf_%.py
 	@mkdir -p $(BUILD_DIR)/$@
 	@rm -f $(BUILD_DIR)/$@/result
 	@if $(PF_PY_ENV) timeout $(PF_TEST_TIMEOUT) $(PYTHON) $< > $(BUILD_DIR)/$@/run.log 2>&1; then \
 	  echo PASS > $(BUILD_DIR)/$@/result; echo "[pass] $@"; \
 	else echo FAIL > $(BUILD_DIR)/$@/result; tail -n 20 $(BUILD_DIR)/$@/run.log; echo "[fail] $@"; exit 1; fi
 
-TESTS += py_channel py_float_model
+TESTS += py_channel py_float_model py_accuracy
 
 # BIT-EXACT MODEL ALONE
 PF_ACCURACY_SOURCES := $(filter-out dv/model/pf_dpi.cpp dv/model/pf_model_selftest.cpp,$(wildcard dv/model/*.cpp))
@@ -30,7 +30,7 @@ PF_ACCURACY_CHANNEL := --format 16qam --blocks 5500 --pilot-period 64 --snr-db 1
 PF_ACCURACY_RECEIVER := --groups 4 --mu-cma 7 --mu-dd 4 --cma-periods 16 --foe-alpha 10 --upd-log2 4 \
   --sym-level 128 --cma-radius 845 --llr-scale 16
 
-.PHONY: accuracy-model accuracy-model-nofoe channel-ranges
+.PHONY: accuracy-model accuracy-model-nofoe channel-ranges channel-ranges-float channel-ranges-float7
 accuracy-model: $(PF_ACCURACY_DRIVER)
 	$(PF_PY_ENV) $(PYTHON) dv/py/pf_accuracy.py --driver $< $(PF_ACCURACY_CHANNEL) $(PF_ACCURACY_RECEIVER) \
 	  --label accuracy-model --out $(BUILD_DIR)/accuracy-model/16qam
@@ -42,5 +42,16 @@ accuracy-model-nofoe: $(PF_ACCURACY_DRIVER)
 # CHANNEL RANGES
 # DP-QPSK and DP-16-QAM at 10 and 50 ps DGD, 10 and 100 kHz SOP rotation, on
 # 4 and 32 slots. Cases and options are listed in dv/py/pf_ranges.py.
+PF_RANGES_JOBS := 6
+
 channel-ranges: $(PF_ACCURACY_DRIVER)
-	$(PF_PY_ENV) $(PYTHON) dv/py/pf_ranges.py --driver $< --out $(BUILD_DIR)/channel-ranges
+	$(PF_PY_ENV) $(PYTHON) dv/py/pf_ranges.py --driver $< --jobs $(PF_RANGES_JOBS) --out $(BUILD_DIR)/channel-ranges
+
+# The floating-point model alone on three seeds, at 6 and at 7 blocks of delay per group
+PF_RANGES_FLOAT := $(PF_PY_ENV) $(PYTHON) dv/py/pf_ranges.py --seeds 1 2 3 --jobs $(PF_RANGES_JOBS)
+
+channel-ranges-float:
+	$(PF_RANGES_FLOAT) --out $(BUILD_DIR)/channel-ranges-float
+
+channel-ranges-float7:
+	$(PF_RANGES_FLOAT) --update-periods 7 --out $(BUILD_DIR)/channel-ranges-float7
