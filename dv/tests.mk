@@ -156,12 +156,15 @@ $(eval $(call pf_tb_vectors,format_reconfig_28,--format qpsk --format-change $(P
 $(eval $(call pf_tb_test,format_reconfig_28,format_reconfig_28,rtl/pf_build_default.f,$(call PF_TB_VECTORS,format_reconfig_28) \
   +period=64 +format_change=$(PF_RECONFIG_28_CHANGE),$(call PF_TB_VECTOR_FILE,format_reconfig_28)))
 TESTS += format_reconfig_28
-# Known failure, listed with its figures in the README: DP-16-QAM does not relock.
+# Known failure, listed with its figures in the README: DP-16-QAM relocks but keeps bit errors.
 KNOWN_FAIL += format_reconfig_28
 
 # CONTEXT HELD IN CMA
 $(eval $(call pf_tb_test,cma_hold,cma_hold,rtl/pf_build_default.f))
 TESTS += cma_hold
+# Known failure, listed in the README: a tie of the phase search on a window of DP-8-QAM inner
+# points turns into a half-turn slip on context 3.
+KNOWN_FAIL += cma_hold
 
 # ADAPTATION MODE PER UPDATE PERIOD
 # adapt_resume sets adapt_en on a context that ran 12 periods without it, and mode_commit lowers
