@@ -538,8 +538,8 @@ The update loop that counts its delay in 8-cycle periods, with the
 frequency estimate formed beside the loop and carried in the period-end
 records, was read the same way before its RTL landed, which found cases L1
 to L4. The delay of R5, T4 and T10 is now ``D = 6*groups`` blocks, 48 cycles
-on every share. "Not yet run" below means the test has no result on the
-changed RTL in a ``.ci/run`` yet.
+on every share. The states below are from ``make test``, ``make formal`` and
+``make channel-ranges`` on this version.
 
 .. list-table::
    :header-rows: 1
@@ -563,7 +563,7 @@ changed RTL in a ``.ci/run`` yet.
        slip rotation as one-stage recurrences, so a slip is corrected from
        the block that detects it.
      - ``slips_formats``, ``slips_groups``
-     - not yet run
+     - passes
    * - L2
      - With ``M`` = 6 the target of block ``n`` can issue at ``t0 + 48``.
        With the estimator's statistic, average and CORDIC still in the
@@ -580,7 +580,7 @@ changed RTL in a ``.ci/run`` yet.
        (``UPDATE_DEADLINE`` = 48).
      - ``update_delay_corner`` (every share), ``unit_ctx_store`` (record
        written in its target's issue cycle), ``ctx_store:proof``
-     - not yet run
+     - passes
    * - L3
      - The restart block took the centre-spike taps, zero frequency and a
        frame copy that is not locked for itself only. On a context whose
@@ -593,7 +593,7 @@ changed RTL in a ``.ci/run`` yet.
        frame copy back as the context's own, and the blocks after it keep
        them until the first record applies.
      - ``restart_after_freq``, ``format_reconfig``
-     - not yet run
+     - passes
    * - L4
      - The loop length holds only while a context's slots are fixed within
        a generation. A commit without a restart (a step field, for example)
@@ -605,7 +605,7 @@ changed RTL in a ``.ci/run`` yet.
        as the calendar rule already said, and a proof and a top-level test
        cover that case directly.
      - ``sched:proof`` (``share_kept``), ``adapt_en_commit_groups``
-     - not yet run
+     - passes
 
 A second reader took the requirements and the changed specification and
 architecture text only, after the RTL of the change was written, and worked
@@ -643,7 +643,7 @@ pilot.
      - ``ctx_store:proof`` (the ring holds only current-generation
        records), ``generation_wrap``, ``unit_ctx_store`` (restarts with
        records in flight)
-     - not yet run
+     - passes
    * - F2
      - The same head-only flush would leave stale records at the head after
        a commit from five groups (``D`` = 30, ``U`` = 4) to one group with
@@ -655,7 +655,7 @@ pilot.
        pushes are dropped on arrival.
      - ``ctx_store:proof``, ``unit_ctx_store`` (a five-group fill case
        with restarts)
-     - not yet run
+     - passes
    * - F3
      - The forwarded push cannot occur in the engine: a record leaves
        ``pf_adapt`` at ``t0 + 46`` and its target issues at ``t0 + 48`` at
@@ -668,7 +668,7 @@ pilot.
        therefore not claimed.
      - ``unit_ctx_store`` (fails unless distance zero is applied),
        ``ctx_store:cover``
-     - not yet run
+     - passes; the engine never reaches distance zero
    * - F4
      - The specification said that ``foe_en`` chooses whether a block is
        derotated, while its formula rotates a block with ``foe_en`` clear
@@ -681,7 +681,7 @@ pilot.
        advance.
      - ``foe_track_adapt_off`` (``foe_en`` cleared and set again with
        ``F`` not zero, bit-exact)
-     - not yet run
+     - passes
    * - F5
      - The recommended settings were found with the earlier delay of 12 to
        96 blocks, so the one-group advice and the seven- and eight-group
@@ -692,4 +692,4 @@ pilot.
        seeds each, and the specification takes its settings.
      - ``channel-ranges-float``, ``channel-ranges``,
        ``format_reconfig_28``
-     - not yet run
+     - 15 of 16 channel ranges (one BER miss) and ``format_reconfig_28`` known failures, README known issues

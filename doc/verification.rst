@@ -928,6 +928,47 @@ well, which never locks at 20 dB there. The
 ``format_reconfig_28`` channel relocks on every seed at both delays, but the
 test's rule of no bit error after the relock fails on every seed: 1 to 3
 errors in the last 16,864 symbols at 6 blocks per group and 31 to 119 at 7.
-With the bit-exact model of the shortened loop, ``make channel-ranges``
-passes all 16 channels on seed 1, and the reference point gives a bit-exact
-BER 0.4% below the floating-point one and an output SNR 0.02 dB above it.
+Under the count rule of the long runs, ``make channel-ranges`` with the
+bit-exact model passes 15 of the 16 channels on seed 1. The compare run of
+DP-16-QAM at 32 slots, 50 ps and 10 kHz counted 26 floating-point errors
+at 4,000 blocks, was lengthened to 64,000 blocks and then missed the bound
+with 504 against 558 errors (+10.7%). A run of 128,000 blocks on the same
+seed gave -1.7%, and seed 2 at 64,000 blocks +9.6%, so the miss sits at
+the edge of the bound. The reference point gives a bit-exact BER 0.4% below
+the floating-point one and an output SNR 0.02 dB above it.
+
+DP-8-QAM after the shortened loop
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the shortened loop in the RTL and the bit-exact model,
+``formats_shares_min``, ``adapt_resume`` and ``mode_commit`` first showed
+bit errors on DP-8-QAM contexts, every beat still bit-exact. A harness that
+feeds the testbench's random source through the model alone reproduced
+both cases, and the previous model gave no error on them.
+
+- In ``formats_shares_min`` (4 groups, pilot period 40, no frequency
+  offset) the estimate of block 15 (+201 turns per symbol) was applied over
+  blocks 39 to 54, and the context locked at block 46 with two bit errors
+  at blocks 48 and 53. DP-8-QAM counts only its inner pairs, so its early
+  mean is a few units and its angle swings by a few hundred turns per
+  symbol. Over 200 seeds at period 40, with the phase search's ties kept
+  at the current phase in all three model variants, the runs with errors
+  went from 8 to 10 with the previous loop to 16 to 43 with the new one,
+  and to 4 to 8 with the estimate held at zero for the first 64 blocks,
+  which the specification now gives for DP-8-QAM. The hold alone was not
+  swept over seeds.
+- In the adaptation tests, context 3 (DP-8-QAM, one group, pilot period
+  112, -9e-4 turns per symbol) lost a half turn at symbol 5,622. A window
+  of 16 inner points scored 103 at the true test phase and 103 a quarter
+  turn away. The search keeps the lowest index on a tie, and the unwrap
+  turned the quarter turn into a half-turn slip, which the pilot unit
+  corrected at symbol 5,824 (392 bit errors). The previous model met the
+  same tie (101 against 101) with the true phase at the lower index. Over
+  100 seeds at that context's settings 11 runs slipped with the previous
+  loop, 6 with the new one and none with a tie kept at the current phase.
+  This is a weakness of the phase search on DP-8-QAM that the loop change
+  exposed, not a cause of it. With the DP-8-QAM hold the adaptation tests
+  pass, and the same channel in ``cma_hold`` (context 3, half steps) slips
+  the same way, so ``cma_hold`` is a known failure. Keeping the current
+  phase on a tie needs the search of each sub-block to follow the unwrap of
+  the one before, which the phase search's pipeline does not do.

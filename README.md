@@ -26,13 +26,17 @@ configuration.
 - 2x2 butterfly FFE with `TAPS` T/2-spaced taps, decimating to T.
 - CMA acquisition with the orthogonality constraint, then decision-directed
   or radius-directed LMS, chosen per context. DP-BPSK keeps the constraint in
-  every mode. An update formed from block `n` applies exactly at block
-  `n + D`, with `D` following the context's share. Each step is `2^-mu` or
+  every mode. Every update period ends in a record (the tap update, the
+  frequency estimate and the frame state) formed from its last block `n`,
+  which applies exactly at block `n + D`. `D` is 6 blocks per group, so the
+  loop takes 48 cycles on every share, and a record formed with adaptation
+  off carries a zero tap update. Each step is `2^-mu` or
   `1.5 * 2^-mu`, and the CMA and radius-directed error is 16 bits wide.
   The mode is decided once per update period, and the CMA time counts only
   the updates formed while adaptation is on.
-- Feed-forward frequency estimate with an average that keeps its fraction
-  bits and rounds its shift. DP-BPSK squares the sum of both outputs'
+- Feed-forward frequency estimate, formed beside the tap loop from the FFE
+  output and applied through the period-end records, with an average that
+  keeps its fraction bits and rounds its shift. DP-BPSK squares the sum of both outputs'
   differential products, so it separates on an elliptical polarization
   state. DP-QPSK takes the fourth power, DP-8-QAM the fourth power of its
   inner pairs only, and DP-16-QAM that of pairs on its inner and outer rings
@@ -85,8 +89,11 @@ coverage report, the planted faults and the formal proofs.
   `dv/mutants.rst` and the SymbiYosys proofs of `dv/formal`.
 - Long runs are not part of `make test` and are run by name: `make accuracy`,
   `make accuracy_qpsk`, `make accuracy-model-nofoe`, `make channel-ranges`
-  (both models) and `make channel-ranges-engine` (the same channels through
-  the engine, bit-exact against the model).
+  (both models), `make channel-ranges-float` (the floating-point model
+  alone, three seeds) and `make channel-ranges-engine` (the same channels
+  through the engine, bit-exact against the model). A BER comparison that
+  counts fewer than 400 floating-point errors is run again with more blocks,
+  and fails if it still falls short.
 - `make synth` synthesizes the default build for ASAP7 at the slow corner, and
   `make synth-unit UNIT=pf_foe` one unit alone with the same libraries and
   constraints. `make ffe-groups` then checks in the netlist of
@@ -120,48 +127,53 @@ Each figure names the target that measured it. Nothing else is claimed.
 
 | result | value | measured by |
 |---|---|---|
-| accuracy reference point: DP-16-QAM, 6.8 GBd (16 slots), 500 kHz linewidth, 50 ps DGD | Es/N0 14.2 dB, where the floating-point model gives BER 1.84e-2 | `make accuracy-model` |
-| BER over 1,110,048 bits after acquisition, floating-point / bit-exact model | 1.841e-2 / 2.018e-2 (+9.6%, bound 10%) | `make accuracy-model` |
-| output SNR, floating-point / bit-exact model | 13.31 dB / 13.20 dB (-0.11 dB, bound 0.2 dB) | `make accuracy-model` |
-| the engine on the same vectors | every one of 5,500 beats bit-exact against the model, lock at symbol 8,352 as in both models | `make accuracy` |
-| the same point with the frequency estimate off | not run on this version | `make accuracy-model-nofoe` |
-| channel ranges: DP-QPSK and DP-16-QAM, 10 and 50 ps DGD, 10 and 100 kHz SOP, 4 and 32 slots, frequency estimate on | 13 of 16 channels lock within 65,536 symbols and pass in both models; DP-16-QAM on 4 slots at 100 kHz (10 and 50 ps) and on 32 slots at 50 ps and 10 kHz fail (known issues). Through the engine, the higher-SNR run of each of the 16 channels locks within 65,536 symbols (608 to 33,312) and is bit-exact against the model on every beat | `make channel-ranges`, `make channel-ranges-engine` |
+| accuracy reference point: DP-16-QAM, 6.8 GBd (16 slots), 500 kHz linewidth, 50 ps DGD | Es/N0 14.2 dB, where the floating-point model gives BER 2.02e-2 | `make accuracy-model` |
+| BER over 1,110,048 bits after acquisition, floating-point / bit-exact model | 2.021e-2 / 2.014e-2 (-0.4%, bound 10%, 22,436 floating-point errors against the 400 that a comparison needs) | `make accuracy-model` |
+| output SNR, floating-point / bit-exact model | 13.22 dB / 13.24 dB (+0.02 dB, bound 0.2 dB) | `make accuracy-model` |
+| the engine on the same vectors | every one of 5,500 beats bit-exact against the model, lock at symbol 7,392 as in both models | `make accuracy` |
+| the same point with the frequency estimate off | BER 21,261 / 22,141 errors (+4.1%), output SNR 13.29 / 13.18 dB | `make accuracy-model-nofoe` |
+| channel ranges: DP-QPSK and DP-16-QAM, 10 and 50 ps DGD, 10 and 100 kHz SOP, 4 and 32 slots, frequency estimate on | 15 of 16 channels pass in both models, every run locking within 65,536 symbols; DP-16-QAM on 32 slots at 50 ps and 10 kHz misses the BER bound at +10.7% (504 against 558 errors after lengthening to 64,000 blocks, known issues). Through the engine, the higher-SNR run of each of the 16 channels locks within 65,536 symbols (608 to 19,168) and is bit-exact against the model on every beat | `make channel-ranges`, `make channel-ranges-engine` |
 | frame lock, DP-QPSK, pilot period 40 / 256 | 384 / 2,336 symbols | `make pilot_40 pilot_256` |
 | frame lock with the pilot pair at positions N-1 and 0 after a restart | 368 symbols at period 40, 424 at period 47 | `make pilot_pair_wrap` |
 | slip correction, 90-degree steps, one on a pilot | every step in all four formats corrected within two pilot periods; no bit error between lock and the first step in any format | `make slips_formats` |
 | DP-BPSK on an elliptical polarization state, frequency estimate on | floating-point BER 2.8e-4; the engine locks after 2,408 symbols with no bit error after lock | `make py_float_model bpsk_elliptical` |
 | format tests, every format and share, default, min and max builds | no bit error after lock on any context | `make formats_shares formats_shares_min formats_shares_max` |
-| reacquisition after format commits mid pilot frame, 4-slot context beside seven others | 2,464 (DP-QPSK to DP-16-QAM), 2,496 (to DP-BPSK) and 2,496 (to DP-8-QAM) symbols, no bit error after relock, the other seven bit-identical to a recorded pass | `make format_reconfig` |
+| reacquisition after format commits mid pilot frame, 4-slot context beside seven others | 2,496 (DP-QPSK to DP-16-QAM), 2,496 (to DP-BPSK) and 2,496 (to DP-8-QAM) symbols, no bit error after relock, the other seven bit-identical to a recorded pass | `make format_reconfig` |
 | commit lowering `foe_alpha` from 9 to 1 | relock after 384 symbols | `make foe_alpha_commit` |
 | isolation, 8 contexts at 4 slots, one sink stalled 20,000 cycles | the other seven bit-identical to the model, DP-QPSK and mixed formats | `make multi_context_isolation multi_context_isolation_formats` |
 | adaptation set on a context after 12 update periods without it, and commits of `cma_periods` and `rde` ten blocks into a period, 8 contexts | CMA first (LIVE bit 3 clear until 8 updates are formed), each commit taking effect at the next period, no relock and no bit error after lock; every beat bit-exact | `make adapt_resume mode_commit` |
-| one DP-16-QAM context held in CMA 6 dB low beside seven others, half steps on three | the held context never leaves CMA; the seven lock after 384 to 1,888 symbols with no bit error after lock; every beat bit-exact | `make cma_hold` |
-| CI on this 8-core machine with a cold compiler cache, with the min build's synthesis and gate-level runs, layouts, unit syntheses and the engine's channel-range runs beside it | lint, test and elab 1,331 s, coverage report 1 s, mutants and formal 801 s: 2,133 s for the six targets, against an aim of half an hour (missed under that load, known issues) | `.ci/run` |
-| synthesis of the whole engine, default build, ASAP7 slow corner | 3,515,423 cells, 535,911 um2, worst setup slack -98 ps (missed, total -7,285 ps); the worst path joins two adaptation filters' window registers, and 19 of the 20 worst start at the pilot unit's forward flag; best figure on this version -14 ps (known issues) | `make synth` |
+| one DP-16-QAM context held in CMA 6 dB low beside seven others, half steps on three | the held context never leaves CMA; the seven lock after 384 to 1,024 symbols and every beat is bit-exact, but the DP-8-QAM context 3 slips a half turn once (392 bit errors after lock, known issues) | `make cma_hold` |
+| the tap-update loop on every share, one context back to back at `D` = 6 to 48 | every pass leaves CMA and holds lock, and the shortest periods (1 and 2 blocks) are bit-exact | `make update_delay_corner` |
+| records with adaptation off, the estimate still applied at `n + D`; `foe_en` cleared and set again | bit-exact and no bit error after lock; 217 records with a zero tap update applied over the three runs | `make foe_track_adapt_off` |
+| format commit and soft reset after the applied frequency left zero; commits of `adapt_en` alone beside free groups | bit-exact from the restart block; the groups never change | `make restart_after_freq adapt_en_commit_groups` |
+| slips on one and eight groups at the new `D`, one on a pilot | every step corrected, bit-exact | `make slips_groups` |
+| CI on this 8-core machine, clean clone of the last RTL and test commit, empty HOME, with the engine's channel-range runs beside it for its first 20 minutes | lint, test and elab 1,316 s, coverage report 2 s, mutants and formal 960 s: 2,290 s for the six targets, against an aim of half an hour (missed under that load, known issues) | `.ci/run` |
+| synthesis of the whole engine, default build, ASAP7 slow corner | not run on this version; the previous version missed by 98 ps (known issues) | `make synth` |
 | worst setup slack of each unit alone | table below | `make synth-unit UNIT=...` |
 
 Synthesis of each unit alone, default build, ASAP7 slow corner, with buffer
 trees on nets of four or more register pins. The constraints put 40% of the
 period on every port of the unit, so a path from a unit input is later than
-inside the engine. The slack is the timing report's. Every row is of this
-version. `pf_pilot` and `pf_demap` were run on their final RTL, after
-their lane positions and slot select were registered a stage earlier, and
-`pf_adapt` after the step factor's registers.
-The other units' RTL did not change after their run.
+inside the engine. The slack is the timing report's. `pf_ffe` and `pf_bps`
+were not run again on this version: their logic did not change, and their
+descriptor ports grew by the 16-bit applied frequency, which they only pass
+on. Their rows are of the previous version. Every other row is of this
+version, on its final RTL.
 
 | unit | worst setup slack | kind of worst path | cells | area (um2) |
 |---|---|---|---|---|
-| `pf_sched` | +151 ps | `level_i` to `underrun_o`, port to port | 8,014 | 1,227 |
-| `pf_regs` | +122 ps | `pwrite_i` to `req_o`, port to port | 9,275 | 1,485 |
-| `pf_ingress` | +78 ps | `s_axis_tvalid_i` to `drop_count_o`, port to port | 7,560 | 4,839 |
-| `pf_ctx_store` | +32 ps | merge of the update into the stored taps | 94,198 | 22,492 |
-| `pf_ffe` | +672 ps | final add of the accumulator (stage 4) | 1,319,657 | 196,678 |
-| `pf_foe` | +135 ps | alpha shift select to the average's read register | 427,391 | 63,103 |
-| `pf_bps` | +64 ps | rotator phasor register to its product | 988,942 | 135,670 |
-| `pf_pilot` | +151 ps | forwarded lock state to the stored state | 94,712 | 15,278 |
-| `pf_demap` | +280 ps | LLR scale to the scaled metric register | 85,666 | 12,285 |
-| `pf_adapt` | +92 ps | gradient sum to the step factor's `3G` register | 421,364 | 70,966 |
-| `pf_egress` | +224 ps | read pointer to `m_axis_tuser_o` | 44,106 | 9,125 |
+| `pf_sched` | +149 ps | `level_i` to `underrun_o`, port to port | 8,016 | 1,226 |
+| `pf_regs` | +115 ps | `psel_i` to `req_o`, port to port | 9,238 | 1,485 |
+| `pf_ingress` | +92 ps | `pop_ctx_i` to the head number's successor | 8,204 | 4,939 |
+| `pf_ctx_store` | +5 ps | merge of the record into the stored taps | 95,215 | 22,625 |
+| `pf_ffe` (previous version) | +672 ps | final add of the accumulator (stage 4) | 1,319,657 | 196,678 |
+| `pf_foe` | -53 ps (missed) | lane phase register to the Y derotator's phasor register | 149,313 | 21,026 |
+| `pf_foe_est` | +111 ps | CORDIC folded operand to its first iteration | 284,807 | 40,169 |
+| `pf_bps` (previous version) | +64 ps | rotator phasor register to its product | 988,942 | 135,670 |
+| `pf_pilot` | +98 ps | forwarded lock state to the stored state | 94,396 | 15,350 |
+| `pf_demap` | +417 ps | descriptor line to the scaled metric register | 85,605 | 12,295 |
+| `pf_adapt` | +111 ps | gradient products to the bank's block sum | 425,638 | 71,429 |
+| `pf_egress` | +293 ps | read pointer to `m_axis_tuser_o` | 43,865 | 9,083 |
 
 ### Layout
 
@@ -186,19 +198,24 @@ min build:
   the decisions (`pf_bps_decide`) and output registers.
 - `pf_bps_desc_line`, `pf_desc_line` with `DEPTH=16`, the phase search's
   descriptor line, with every field of every stage kept.
-- `pf_rotate` with its default parameters, the frequency estimator's
-  derotator (16 instances), which is also the phase search's derotator with
-  phasor offset 0. `pf_bps_rotate_1` to `pf_bps_rotate_7` are `pf_rotate`
-  with `OFFSET=1` to `7`, the phase search's other derotators (two of each).
+- `pf_rotate` with its default parameters, the X derotator of the
+  frequency estimate (eight instances), which is also the phase search's
+  derotator with phasor offset 0. `pf_bps_rotate_1` to `pf_bps_rotate_7` are
+  `pf_rotate` with `OFFSET=1` to `7`, the phase search's other derotators
+  (two of each); `pf_bps_rotate_1` is also the Y derotator of the frequency
+  estimate (eight instances).
 - `pf_cordic`, the frequency estimator's angle.
-- The frequency estimator's other modules: `pf_foe_input` (input registers
-  and last symbols), `pf_foe_rings` (the DP-16-QAM ring flags of a block),
-  `pf_foe_mask` (the lanes left out of the statistic once the frame is
-  locked), `pf_foe_lane` (the statistic terms of one symbol, eight in the estimator),
-  `pf_foe_average` (block statistic, average and mean) and `pf_foe_ramp`
-  (frequency, phase ramp and accumulator), and `pf_foe_desc_line`, its
-  descriptor line (`pf_desc_line` with `DEPTH=31`, `LAT_FOE`). `pf_foe`
-  itself holds no logic: it only connects these, its delay and derotators.
+- The estimate beside the loop (`pf_foe_est`): `pf_foe_input` (input
+  registers and last symbols), `pf_foe_rings` (the DP-16-QAM ring flags of
+  a block), `pf_foe_mask` (the lanes left out of the statistic once the
+  frame copy is locked), `pf_foe_lane` (the statistic terms of one symbol,
+  eight in the estimator), `pf_foe_average` (block statistic, average, mean
+  and the DP-8-QAM warm-up flag) and `pf_foe_desc_line`, its descriptor
+  line over `LAT_FOE_EST` stages. In the loop (`pf_foe`): `pf_foe_ramp`
+  (phase ramp from the applied frequency and the accumulator), the
+  derotators above and a descriptor line of `pf_desc_line` with `DEPTH=6`,
+  the same piece as the FFE's. `pf_foe`'s two symbol registers and
+  `pf_foe_est`'s format shift and output register are not laid out.
 - `pf_adapt_cma`, the CMA ring error of one adapted symbol (eight in the
   adaptation).
 - `pf_adapt_radii`, the ring radii formed ahead of the adaptation, and
@@ -215,10 +232,8 @@ min build:
   constraint. `pf_adapt` holds no logic of its own, only these instances
   and simulation checks, so with these pieces the whole adaptation is laid
   out.
-- `pf_foe_delay`, `pf_delay_ram` as the frequency estimator's symbol delay
-  (384 bits, lag 25, in register file macros), and `pf_bps_delay`, the phase
-  search's input register and its two delay lines (192 bits, lag 9, in
-  flops).
+- `pf_bps_delay`, the phase search's input register and its two delay
+  lines (192 bits, lag 9, in flops).
 - `pf_reset_sync`, the engine's reset synchronizer. Outside it, `pf_engine`
   only connects the units.
 
@@ -236,13 +251,13 @@ proved equal to its RTL by `make equiv-PIECE`.
 
 | piece | cells | area (um2) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | DRC | unrouted |
 |---|---|---|---|---|---|---|---|
-| `pf_sched` | 3,264 | 434 | 54% | 298 / 390 | 52 / 38 | 0 | 0 |
-| `pf_regs` | 3,270 | 461 | 53% | 170 / 324 | 48 / 38 | 0 | 0 |
-| `pf_ingress` | 20,407 | 2,891 | 50% | 131 / 307 | 30 / 34 | 0 | 0 |
-| `pf_ctx_store` | 44,917 | 8,572 | 56% | 563 / 1,192 | 41 / 12 | 0 | 0 |
+| `pf_sched` | 3,275 | 435 | 54% | 291 / 386 | 52 / 36 | 0 | 0 |
+| `pf_regs` | 3,222 | 459 | 53% | 148 / 312 | 49 / 39 | 0 | 0 |
+| `pf_ingress` | 20,298 | 2,887 | 49% | 167 / 324 | 15 / 36 | 0 | 0 |
+| `pf_ctx_store` | 43,389 | 8,675 | 55% | 595 / 1,197 | 49 / 10 | 0 | 0 |
 | `pf_demap` | 25,744 | 3,555 | 50% | 727 / 1,243 | 35 / 18 | 0 | 0 |
-| `pf_egress` | 15,027 | 2,218 | 49% | 508 / 952 | 12 / 21 | 0 | 0 |
-| `pf_pilot` | 31,205 | 4,639 | 50% | 868 / 1,159 | 44 / 17 | 0 | 0 |
+| `pf_egress` | 15,287 | 2,210 | 49% | 505 / 954 | 14 / 21 | 0 | 0 |
+| `pf_pilot` | 31,577 | 4,687 | 50% | 856 / 1,161 | 38 / 16 | 0 | 0 |
 | `pf_ffe_input` | 11,628 | 1,387 | 43% | 1,157 / 1,271 | 20 / 47 | 0 | 0 |
 | `pf_ffe_lane` | 27,457 | 3,963 | 47% | 603 / 1,030 | 54 / 22 | 0 | 0 |
 | `pf_ffe_desc_line` | 2,901 | 385 | 59% | 416 / 445 | 15 / 19 | 0 | 0 |
@@ -252,7 +267,6 @@ proved equal to its RTL by `make equiv-PIECE`.
 | `pf_cordic` | 3,194 | 513 | 48% | 874 / 1,258 | 53 / 22 | 0 | 0 |
 | `pf_adapt_cma` | 2,376 | 344 | 49% | 416 / 939 | 53 / 25 | 0 | 0 |
 | `pf_rotate_forward` | 3,057 | 400 | 48% | 515 / 987 | 39 / 30 | 0 | 0 |
-| `pf_foe_delay` | 1,711 | 1,049 | 51% | 1,019 / 1,098 | 7 / 35 | 0 | 0 |
 | `pf_bps_delay` | 26,117 | 3,794 | 50% | 1,102 / 1,247 | 48 / 34 | 0 | 0 |
 | `pf_bps_desc_line` | 7,407 | 994 | 59% | 415 / 445 | 32 / 18 | 0 | 0 |
 | `pf_bps_window` | 3,206 | 469 | 52% | 586 / 1,003 | 48 / 43 | 0 | 0 |
@@ -266,38 +280,41 @@ proved equal to its RTL by `make equiv-PIECE`.
 | `pf_bps_rotate_5` | 2,910 | 380 | 49% | 529 / 989 | 41 / 30 | 0 | 0 |
 | `pf_bps_rotate_6` | 2,898 | 379 | 48% | 485 / 965 | 38 / 29 | 0 | 0 |
 | `pf_bps_rotate_7` | 2,918 | 378 | 48% | 533 / 987 | 54 / 31 | 0 | 0 |
-| `pf_adapt_delay` | 6,246 | 4,772 | 50% | 973 / 1,071 | 34 / 40 | 0 | 0 |
+| `pf_adapt_delay` | 5,527 | 4,721 | 50% | 968 / 1,060 | 36 / 28 | 0 | 0 |
 | `pf_adapt_dd` | 25,277 | 3,345 | 48% | 584 / 1,070 | 47 / 20 | 0 | 0 |
 | `pf_adapt_grad` | 43,638 | 5,968 | 50% | 100 / 762 | 38 / 53 | 0 | 0 |
 | `pf_adapt_bank` | 39,652 | 5,436 | 56% | 270 / 1,112 | 43 / 29 | 0 | 0 |
-| `pf_adapt_step` | 59,135 | 7,089 | 59% | 60 / 768 | 51 / 28 | 0 | 0 |
+| `pf_adapt_step` | 63,661 | 7,513 | 61% | 55 / 772 | 55 / 23 | 0 | 0 |
 | `pf_adapt_radii` | 826 | 125 | 50% | 1,171 / 1,313 | 46 / 25 | 0 | 0 |
-| `pf_adapt_ctrl` | 2,232 | 359 | 51% | 942 / 1,188 | 30 / 21 | 0 | 0 |
+| `pf_adapt_ctrl` | 2,597 | 417 | 50% | 923 / 1,181 | 25 / 21 | 0 | 0 |
 | `pf_foe_input` | 4,780 | 634 | 56% | 738 / 1,089 | 20 / 29 | 0 | 0 |
 | `pf_foe_rings` | 9,286 | 1,294 | 48% | 323 / 891 | 47 / 19 | 0 | 0 |
 | `pf_foe_mask` | 199 | 28 | 56% | 760 / 1,101 | 94 / 50 | 0 | 0 |
 | `pf_foe_lane` | 7,918 | 1,063 | 47% | 405 / 930 | 60 / 33 | 0 | 0 |
-| `pf_foe_average` | 3,308 | 470 | 51% | 256 / 859 | 59 / 26 | 0 | 0 |
-| `pf_foe_ramp` | 1,922 | 293 | 51% | 431 / 937 | 54 / 23 | 0 | 0 |
-| `pf_foe_desc_line` | 9,659 | 1,585 | 49% | 1,143 / 1,270 | 41 / 15 | 0 | 0 |
+| `pf_foe_average` | 3,380 | 477 | 51% | 255 / 857 | 58 / 26 | 0 | 0 |
+| `pf_foe_ramp` | 1,902 | 292 | 51% | 595 / 1,019 | 55 / 24 | 0 | 0 |
+| `pf_foe_desc_line` | 507 | 79 | 55% | 1,196 / 1,311 | 39 / 25 | 0 | 0 |
 | `pf_reset_sync` | 10 | 3 | 5% | 1,265 / 1,344 | 67 / 31 | 0 | 0 |
 
-Every row is from `make pnr-PIECE` and `make equiv-PIECE`, run for all 45
-pieces on this version and read by `make pnr-report`. `pf_adapt_step` was
-laid out again after its step factor's registers were added, and
-`pf_adapt_grad` after a keep attribute was added to its operand registers
-and dropped again. `pf_ffe_input` has about
-4,000 ports on 1,000 um2 of cells, so it is floorplanned at 30% utilization
-with a pin on every track (`syn/config.mk`). `pf_foe_desc_line` holds the
-estimator's 31-stage descriptor line, and its ports are only the fields of
-the stages that the estimator reads and the last stage (281 pins).
-`pf_reset_sync` takes a fixed die of 12 by 12 um, because its two flops are
-far smaller than the pitch of the power grid. `pf_foe_mask`, laid out for
-the first time, fits the default floorplan.
+Every row is from `make pnr-PIECE` and `make equiv-PIECE`, read by `make
+pnr-report`. The rows of `pf_sched`, `pf_regs`, `pf_ingress`,
+`pf_ctx_store`, `pf_egress`, `pf_pilot`, `pf_adapt_delay`, `pf_adapt_step`,
+`pf_adapt_ctrl`, `pf_foe_ramp`, `pf_foe_desc_line` and `pf_foe_average`
+are of this version, whose RTL changed them. The other 32 rows are of the
+previous version: their logic did not change, but the pieces whose ports
+carry the descriptor (`pf_demap`, the descriptor lines and the phase
+search's modules that take it) now have 16 more pins for the applied
+frequency, and they were not laid out again. The estimator's symbol delay
+(`pf_foe_delay`) is gone. `pf_ffe_input` has about 4,000 ports on 1,000 um2
+of cells, so it is floorplanned at 30% utilization with a pin on every track
+(`syn/config.mk`). `pf_foe_desc_line` holds the estimate's 26-stage
+descriptor line, and its ports are only the fields of the stages that the
+estimate reads. `pf_reset_sync` takes a fixed die of 12 by 12 um, because
+its two flops are far smaller than the pitch of the power grid.
 
 The cells are those of the routed design without fill and tap cells, so
 they include the buffers of the clock tree and of timing repair.
-`pf_ctx_store` also holds 27 register file macros and `pf_foe_delay` nine.
+`pf_ctx_store` also holds 28 register file macros.
 
 `make pnr` also prints each piece's synthesized size. The largest are
 41,196 (`pf_bps_dist`), 39,062 (`pf_adapt_step`) and 37,275
@@ -309,140 +326,150 @@ beside them.
 
 | result | value | measured by |
 |---|---|---|
-| synthesis of the min build, ASAP7 slow corner | 832,000 cells, 131,269 um2, worst setup slack +12 ps (met), the adaptation's gradient bank | `make gate-synth` |
+| synthesis of the min build, ASAP7 slow corner | 829,700 cells, 130,269 um2, worst setup slack -23 ps (missed, total -55 ps on four endpoints), from the scheduler's slot register to its lanes' shrink and own-count registers | `make gate-synth` |
 | `share_4` on the synthesized min build, against the model | pass, 600 beats checked | `make gate-test` |
 | control outputs from an unknown start, synthesized min build | known in all 65 checks, in reset and over 64 cycles after it | `make reset-check` |
-| routed netlists proved equal to the RTL | 45 of 45 pieces | `make equiv-PIECE` after each `make pnr-PIECE` |
+| routed netlists proved equal to the RTL | the 12 pieces laid out on this version | `make equiv-PIECE` after each `make pnr-PIECE` |
 
 ## Release status
 
-We do not call this block released. The checks below were run on the
-version in this repository unless the row says otherwise, and the known
-issues that follow keep it from release: the whole engine misses 425 MHz in
-synthesis of the default build, three DP-16-QAM channels of the channel
-ranges miss their target, and DP-16-QAM does not relock after a format
-commit at 28 slots (`format_reconfig_28`).
+We do not call this block released. The checks below were run on this
+version unless the row says otherwise. The known issues that follow keep it
+from release: the whole engine's synthesis at 425 MHz was not run on this
+version (the previous version missed), the min build's synthesis misses by
+23 ps, `pf_foe` alone misses 425 MHz, one
+DP-16-QAM channel of the channel ranges misses its BER bound,
+`format_reconfig_28` keeps bit errors after its relock, and `cma_hold`
+fails on a DP-8-QAM half-turn slip.
 
 | check | state | target |
 |---|---|---|
 | lint, Verilator `-Wall` and slang, three builds and the macro build | passes | `make lint` |
-| unit and top-level tests | 88 passed, 0 failed; `format_reconfig_28` runs as a known failure | `make test` |
+| unit and top-level tests | 93 passed, 0 failed; `format_reconfig_28` and `cma_hold` run as known failures | `make test` |
 | synthesis lint (latches, loops, undriven and multiply driven nets) | passes | `make elab` |
-| line, branch and cover-point coverage, 79 of 80 tests (without `format_reconfig_28`) | 96.5% / 94.3% / 98.8% (255 of 258 bins), target 90% met | `make coverage` |
-| formal proofs, min build | 4 of 4 properties proved (three by k-induction, one by PDR) | `make formal` |
-| planted faults, 31 rows | 30 killed, 1 waived as equivalent (m40, proved again on this version's demapper by `make mutant-proof-m40`, 412 partitions), none survived | `make mutants` |
-| whole-engine synthesis at 425 MHz, default build | missed: -98 ps, 3,515,423 cells, 535,911 um2 (best on this version -14 ps) | `make synth` |
-| each unit alone at 425 MHz, default build | 11 of 11 met | `make synth-unit UNIT=...` |
-| whole-engine synthesis at 425 MHz, min build | met: +12 ps, 832,000 cells, 131,269 um2 | `make gate-synth` |
-| layout of the min build's pieces, WC and BC | 45 of 45 met, no DRC, nothing unrouted | `make pnr` (each piece by `make pnr-PIECE`) |
-| routed netlists equal to their RTL | 45 of 45 proved | `make equiv-PIECE` for each piece |
+| line, branch and cover-point coverage, 83 of 85 tests (without the two known failures) | 96.4% / 94.4% / 98.6% (209 of 212 bins), target 90% met | `make coverage` |
+| formal proofs, min build | 4 of 4 proofs (three by k-induction, one by PDR) and 4 of 4 cover runs passed | `make formal` |
+| planted faults, 31 rows | 30 killed, 1 waived as equivalent (m40), none survived | `make mutants` |
+| whole-engine synthesis at 425 MHz, default build | not run on this version (previous version: missed, -98 ps) | `make synth` |
+| each unit alone at 425 MHz, default build | 9 of the 10 units run on this version met, `pf_foe` missed (-53 ps); `pf_ffe` and `pf_bps` not run again | `make synth-unit UNIT=...` |
+| whole-engine synthesis at 425 MHz, min build | missed: -23 ps (total -55 ps), 829,700 cells, 130,269 um2 (previous version +12 ps) | `make gate-synth` |
+| layout of the min build's pieces, WC and BC | the 12 pieces laid out on this version met, with no DRC and nothing unrouted; 32 rows are of the previous version | `make pnr-PIECE` |
+| routed netlists equal to their RTL | the 12 pieces of this version proved | `make equiv-PIECE` for each piece |
 | gate-level top-level test, synthesized min build | `share_4` passes, 600 beats against the model | `make gate-test` |
 | control outputs from an unknown start, synthesized min build | all known, 65 checks | `make reset-check` |
-| accuracy against the floating-point model, and the engine on the same vectors | within both bounds; the engine bit-exact on all 5,500 beats | `make accuracy` |
-| channel ranges | 13 of 16 in both models; 16 of 16 lock and are bit-exact through the engine | `make channel-ranges`, `make channel-ranges-engine` |
+| accuracy against the floating-point model, and the engine on the same vectors | within both bounds (-0.4% BER, +0.02 dB); the engine bit-exact on all 5,500 beats | `make accuracy` |
+| channel ranges | 15 of 16 in both models; 16 of 16 lock and are bit-exact through the engine | `make channel-ranges`, `make channel-ranges-engine` |
 | review findings | every row names its test or run and its state | `doc/design_review.rst` |
-
-The checks were run on the commits of this version. `.ci/run` ran on a
-clean clone of the commit before the last change to the RTL. That change
-only dropped a synthesis attribute, and lint and the format check were run
-again on it. The unit, layout, gate-level and whole-engine figures are of
-the last commit.
 
 ## Known issues
 
-- The whole engine misses 425 MHz in synthesis (`make synth`, default
-  build) on this version. On the last commit the timing report's worst
-  slack is -98 ps (total -7,285 ps). Its worst path runs from the window
-  register of one adaptation filter into the products of the other filter
-  of the same input, because synthesis joined the two filters' equal window
-  registers, and the other 19 of the 20 worst paths (-53 to -63 ps) start at the
-  pilot unit's forward flag (`forward_q`) in its stage-2 lock loop, which
-  meets by 151 ps when the pilot unit is synthesized alone. The synthesis
-  tool's own layout estimate meets by 4 ps. Two attempts were made on this
-  version. The first run, after the pilot and demapper changes, missed by
-  140 ps at the joined window registers. Keeping them apart with the keep
-  attribute gave -14 ps, the best figure, at the half-step select of the
-  step factor. Registering `2G` and `3G` and picking after the register
-  cleared that path, and that run missed by 169 ps on 20 paths from the
-  scheduler's slot register (`slot_q`) through the pop decode into the
-  ingress head sequence numbers (`head_seq_q`), a path between units that
-  the 40% port budgets of the unit syntheses hide (the pop enters the
-  sequence increment as its carry-in). The keep attribute was then dropped,
-  because it left the kept registers without buffer trees and `pf_adapt`
-  alone missed by 173 ps with it. The worst path of the whole engine moves
-  between units by 100 to 150 ps from run to run with changes elsewhere.
-  The next steps are copies of the filters' window registers that differ
-  in structure, so that synthesis cannot join them, a registered copy of
-  the pilot unit's forward flag per lane group, and the pop taken out of
-  the ingress increment's carry chain (a registered `head_seq + 1` per
-  context, picked by the pop).
+- The whole engine's synthesis (`make synth`, default build) was not run on
+  this version. On the previous version it missed 425 MHz by 98 ps (best
+  figure -14 ps), with the worst paths at two adaptation filters' window
+  registers that synthesis joined and at the pilot unit's forward flag.
+  This version takes the pop out of the ingress head number's carry chain
+  (a registered successor picked by the pop) and gives each pilot lane group
+  its own copy of the forward flag and hunt count; their effect on the
+  whole engine is not measured. The joined window registers are not yet
+  kept apart.
+- The min build's whole-engine synthesis (`make gate-synth`) misses by
+  23 ps (total -55 ps on four endpoints), from the scheduler's slot register
+  to one calendar lane's shrink and own-count registers. The scheduler's
+  logic did not change on this version (its issue port only gained the
+  zero applied frequency), and the previous version met by 12 ps, so the
+  synthesis of the rest moved this path. It was run once on this version.
+  The gate-level test and the reset check pass on that netlist.
+- `pf_foe` alone misses 425 MHz (`make synth-unit UNIT=pf_foe`): -53 ps
+  (total -562 ps), from the derotators' phase register into the phasor
+  table lookup and its negation. The first run of the split unit gave
+  -121 ps with every worst path in the X polarization's derotators, which
+  share each lane's phase with the Y derotators. Storing the Y phasors with
+  an offset of one brought it to -53 ps. The same stage meets in the phase
+  search's derotators and met in the previous `pf_foe` (+135 ps).
 - The synthesis tool's own estimate and its timing report disagree by 100 to
   350 ps on the large units, and small changes of the RTL move a unit's
   slack by 50 to 100 ps. The figures above are from the timing report.
-- `.ci/run` took 2,133 s on a clean clone of this version, against the
+- `.ci/run` took 2,290 s on a clean clone of this version, against the
   requirements' aim of half an hour for the six targets. The machine was
-  running the min build's synthesis, layouts, unit syntheses and the
-  engine's channel-range runs beside it, and the three testbench builds
-  took about 1,000 s each instead of about 480 s. The previous version
-  took 1,233 s with less beside it. No work was spent on CI time.
-- The pilot unit's register copies and the step factor's copies of the
-  half-step flag rely on the synthesis attribute that keeps equal
-  registers apart, and a flow that ignores it joins them again. On the
+  running the engine's channel-range runs and the accuracy run beside its
+  first 20 minutes. This version adds four top-level tests, the max
+  build's adaptation bench and a Python test, and the formal proofs and
+  planted faults took 960 s against 801 s before. The previous version's
+  CI took 1,787 s on its own. The time was not measured on an idle machine
+  on this version, and no work was spent on it.
+- The pilot unit's register copies (table selects, pilot positions, and
+  on this version the forward flag and hunt counts per lane group) and the
+  step factor's copies of the half-step flag rely on the synthesis
+  attribute that keeps equal registers apart, and a flow that ignores it
+  joins them again. On the
   adaptation filters' operand registers the same attribute left each
   register driving its products without a buffer tree (`pf_adapt` alone
   missed by 173 ps), so it is not used there.
-- `make channel-ranges`: 13 of 16 channels pass in both models, against a
-  target of 16. DP-16-QAM on 4 slots at 100 kHz SOP rotation fails at 10 ps
-  (a late or lost lock at 20 dB) and at 50 ps (both models lose lock at
-  20 dB, BER 0.26 and 0.35), and DP-16-QAM on 32 slots at 50 ps and 10 kHz
-  fails the BER agreement on a count of 31 against 27 bit errors. Two
-  attempts were made on this version. The first held the estimate until
-  acquisition, and then restarted the DP-16-QAM average at the first
-  pilot-masked block. The second dropped three or two quarters of it
-  there. The best figure was 14 of 16 (restart, or three quarters dropped),
-  but each of those put bit errors into `slips_formats` or
-  `formats_shares_min`, so the landed rule lets the average run on. The
-  estimate's bias at 100 kHz was traced to the pilot pairs (verification
-  plan, adaptation misses), and the pilot-masked statistic removes it in
-  every traced run. The channel at 32 slots, 50 ps and 100 kHz, the miss of
-  the previous version, now locks in both models with the half-step
-  settings. `make channel-ranges-engine` passes all 16 channels, because it
-  checks lock and bit-exactness through the engine, not the BER target.
-- DP-16-QAM at seven and eight groups has little margin: in the
-  floating-point model the recommended half-step settings locked the 32-slot
-  50 ps, 100 kHz channel on 4 of 8 seeds (1 of 8 with the previous
-  settings), and with the update delay forced to 48 blocks all 8. The
-  update delay (`D` = 84 and 96 blocks) is the limit there.
+- `make channel-ranges`: 15 of 16 channels pass in both models, against a
+  target of 16. The compare run of DP-16-QAM on 32 slots at 50 ps and
+  10 kHz counted 26 floating-point errors at 4,000 blocks, which cannot
+  resolve the 10% bound, so the count rule lengthened it to 64,000 blocks,
+  where it missed at +10.7% (504 against 558 errors). A run of 128,000
+  blocks on the same seed gave -1.7% and seed 2 at 64,000 blocks +9.6%, so
+  the bit-exact model sits at the edge of the bound on that channel. The
+  excess is spread over the run and no slip explains it. The channel at 32
+  slots, 10 ps and 10 kHz only just reaches the count at the 32-fold cap
+  (546 errors at 128,000 blocks). Two attempts were made at the channel
+  ranges on this version: the shortened loop itself, which took both
+  4-slot DP-16-QAM channels at 100 kHz from failing to passing, and the
+  retuned settings of the specification.
+- In the floating-point model DP-16-QAM on 4 slots at 100 kHz (10 and
+  50 ps) does not lock on seed 2 of three (seed 4 also fails in the tuning
+  runs), with any step from `mu_cma` 4 to 6 and `mu_dd` 1 to 3, update
+  periods of 1, 2 and 4 blocks and 64 to 512 CMA periods, and also with the
+  frequency estimate off. `make channel-ranges` runs seed 1, which passes.
 - `format_reconfig_28` stays a known failure (`make format_reconfig_28`).
-  The 28-slot context locks on DP-QPSK after 4,704 symbols with 16 bit
-  errors in 108,872 bits before the change. After its commit to DP-16-QAM
-  in mid frame (restart block 1,025, frame position 32 of 64) it has not
-  relocked 82,400 symbols later. Every beat is bit-exact against the model,
-  and the 4-slot context beside it is bit-identical to the recorded pass.
-  The test keeps its settings (`mu_cma` 7, `mu_dd` 4, no half bits), which
-  hand over to decision-directed mode at block 128, when only two CMA
-  updates have reached the taps (`D` = 84). The format commit is not the
-  cause: in the bit-exact model the DP-16-QAM part after the restart is
-  lane for lane that of a context that starts in DP-16-QAM. The channel
-  (50 ps, 100 kHz SOP rotation, 11.9 GBd) is beyond what seven groups
-  acquire cleanly. With the recommended seven-group settings both models
-  relock (floating-point model after 30,528 symbols, bit-exact after
-  30,400) and then lose lock again, and a clean DP-16-QAM start on the same
-  channel held lock on 5 of 8 seeds in the floating-point model, none of
-  them without bit errors after lock. At seven and eight groups the frame
-  locks inside the CMA time at an output SNR of 12 to 16 dB, so such a
-  context has bit errors after lock until the decision-directed loop pulls
-  in, and the frequency estimate before frame lock still carries the
-  pilot pairs' bias (50 to 400 MHz during CMA on this channel). The figure
-  of 28,096 symbols given before came from an estimator rule that was not
-  kept.
-- `make accuracy-model` meets its bound with little margin: the bit-exact
-  BER is 9.6% above the floating-point one (bound 10%), where the previous
-  version was 0.2% below. The floating-point BER fell from 2.04e-2 to
-  1.84e-2 with the pilot-masked statistic.
+  With the shortened loop the 28-slot context relocks after its commit to
+  DP-16-QAM, but keeps bit errors after the relock, against the test's rule
+  of none. Its commit now carries the specification's seven-group
+  DP-16-QAM settings (`mu_cma` 7, `mu_dd` 3 with the half bit,
+  `cma_periods` 64), and it relocks 20,992 symbols after the change with
+  no loss of lock and then has 2,510 bit errors in 475,920 bits. The first
+  attempt on this version, with `mu_cma` 8 and `mu_dd` 4 (both with the
+  half bit), relocked after 32,064 symbols with 8,934 bit errors after it.
+  The floating-point model relocks on three seeds after 17,408 to 23,296
+  symbols and leaves 1 to 3 errors in the last 16,864 symbols. Before the
+  change the DP-QPSK part has 137 bit errors in 115,816 bits after its lock
+  at symbol 2,912, which the test does not check. Every beat is bit-exact
+  against the model, and the 4-slot context beside it is bit-identical to
+  the recorded pass. The channel (50 ps, 100 kHz SOP rotation, 11.9 GBd) is
+  at the edge of what seven groups acquire cleanly.
 - `slips_formats` passes with little margin for DP-16-QAM. Dropping two or
   three quarters of the DP-16-QAM average at the first pilot-masked block
   gave it one bit error before the first step.
+- `cma_hold` is a known failure (`make cma_hold`). Its DP-8-QAM context 3
+  (one group, pilot period 112, half steps) slips a half turn once and has
+  392 bit errors after lock, every beat bit-exact. A 16-symbol window of
+  DP-8-QAM inner points scores the same at the true test phase and a
+  quarter turn away, the search keeps the lower index on a tie, and the
+  unwrap turns the quarter turn into a half-turn slip that the pilot unit
+  corrects about two pilot periods later. The weakness was there before the
+  shortened loop (11 of 100 seeds of that context's settings slipped in the
+  previous model, 6 in the present one), and the loop change only moved the
+  phase on the search grid so that this seed meets a tie. `adapt_resume` and
+  `mode_commit` met the same slip on the same channel until the DP-8-QAM
+  estimate hold. Keeping the current phase on a tie removes it (no slip in
+  100 seeds in a model experiment), but it needs the search of each
+  sub-block to follow the unwrap of the sub-block before, which the phase
+  search's pipeline does not do.
+- DP-8-QAM holds its frequency estimate at zero for the first 64 blocks of
+  a generation, so its first nonzero applied frequency comes at block
+  64 + D at the earliest. Without the hold, an early estimate of its
+  inner-pair statistic (a few units of mean, swinging by some 200 turns per
+  symbol) stays applied for a whole update period. In a model experiment
+  that also kept the phase search's ties at the current phase, 16 to 43 of
+  200 seeds at pilot period 40 had bit errors after an early lock, against
+  8 to 10 with the previous loop and 4 to 8 with the hold. The hold alone
+  was not swept over seeds.
+- The store forwards a record written in its target's issue cycle, but in
+  the engine a record leaves the adaptation at `t0 + 46` and its target
+  issues at `t0 + 48` at the earliest, so the forwarded case is reached
+  only in the store's unit bench and its proof (review case F3).
 - `adapt_resume` shows CMA first after adaptation is set, and no bit error
   through CMA and the hand-over, but its context already locks on the
   starting taps before that, because the testbench's channel leaves the
