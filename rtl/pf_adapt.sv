@@ -182,7 +182,9 @@ module pf_adapt
 
   for (genvar o = 0; o < POLS; o++) begin : g_out
     for (genvar i = 0; i < POLS; i++) begin : g_in
-      pf_adapt_grad u_grad (
+      pf_adapt_grad #(
+          .INVERT(o == 1)
+      ) u_grad (
           .clk_i       (clk_i),
           .err_ring_i  (err_ring[o]),
           .err_dd_i    (err_dd[o]),

@@ -5,6 +5,7 @@
 module pf_adapt_grad
   import pf_pkg::*;
 #(
+    parameter bit INVERT = 1'b0,  // hold the window register complemented
     // Derived; do not override.
     parameter int unsigned CONTRIB_W = CMA_ERR_W + SAMPLE_W + $clog2(2 * ADAPT_SYMS)
 ) (
@@ -47,14 +48,21 @@ module pf_adapt_grad
 
   // OPERANDS
   // Each filter keeps its own copy of its error and window registers, so
-  // that the products start at a register inside the module.
+  // that the products start at a register inside the module. The two
+  // filters of one input see the same window, and synthesis joined their
+  // registers into one with twice the load. One of the two therefore holds
+  // the complement and inverts it back at its products, which keeps the
+  // registers apart and each with its own buffer tree.
   cerr_t [ADAPT_SYMS-1:0] err_q;
   csample_t [ADAPT_SYMS-1:0][TAPS-1:0] window_q;
+  csample_t [ADAPT_SYMS-1:0][TAPS-1:0] window;
 
   always_ff @(posedge clk_i) begin
     err_q    <= err;
-    window_q <= window_i;
+    window_q <= INVERT ? ~window_i : window_i;
   end
+
+  assign window = INVERT ? ~window_q : window_q;
 
   // GRADIENT PRODUCTS
   // Each product is formed as two halves of the error, unsigned below the
@@ -68,10 +76,10 @@ module pf_adapt_grad
   always_ff @(posedge clk_i) begin
     for (int s = 0; s < ADAPT_SYMS; s++) begin
       for (int t = 0; t < TAPS; t++) begin
-        prod_rr_q[s][t] <= split_product(err_q[s].re, window_q[s][t].re);
-        prod_ii_q[s][t] <= split_product(err_q[s].im, window_q[s][t].im);
-        prod_ir_q[s][t] <= split_product(err_q[s].im, window_q[s][t].re);
-        prod_ri_q[s][t] <= split_product(err_q[s].re, window_q[s][t].im);
+        prod_rr_q[s][t] <= split_product(err_q[s].re, window[s][t].re);
+        prod_ii_q[s][t] <= split_product(err_q[s].im, window[s][t].im);
+        prod_ir_q[s][t] <= split_product(err_q[s].im, window[s][t].re);
+        prod_ri_q[s][t] <= split_product(err_q[s].re, window[s][t].im);
       end
     end
   end
