@@ -291,7 +291,7 @@ PF_PNR_PIECES ?= pf_sched pf_regs pf_ingress pf_ctx_store pf_demap pf_egress pf_
   pf_bps_desc_line pf_bps_window pf_bps_unwrap pf_bps_theta pf_bps_feed \
   pf_bps_rotate_1 pf_bps_rotate_2 pf_bps_rotate_3 pf_bps_rotate_4 \
   pf_bps_rotate_5 pf_bps_rotate_6 pf_bps_rotate_7 \
-  pf_adapt_delay pf_adapt_dd pf_adapt_grad pf_adapt_bank pf_adapt_step \
+  pf_adapt_delay pf_adapt_dd pf_adapt_grad pf_adapt_grad_inverted pf_adapt_bank pf_adapt_step \
   pf_adapt_radii pf_adapt_ctrl \
   pf_foe_input pf_foe_rings pf_foe_mask pf_foe_lane pf_foe_average pf_foe_ramp \
   pf_foe_desc_line \
@@ -308,6 +308,8 @@ PF_PIECE_MODULE_pf_bps_desc_line  := pf_desc_line
 PF_PIECE_PARAMS_pf_bps_desc_line  := DEPTH=16
 PF_PIECE_PARAMS_pf_bps_window     := SUM_W=14
 PF_PIECE_PARAMS_pf_bps_theta      := PHI_LAG=11 THETA_LAG=3
+PF_PIECE_MODULE_pf_adapt_grad_inverted := pf_adapt_grad
+PF_PIECE_PARAMS_pf_adapt_grad_inverted := INVERT=1
 # The phase search's derotators with OFFSET 1 to 7; OFFSET 0 is pf_rotate
 $(foreach offset,1 2 3 4 5 6 7,$(eval PF_PIECE_MODULE_pf_bps_rotate_$(offset) := pf_rotate))
 $(foreach offset,1 2 3 4 5 6 7,$(eval PF_PIECE_PARAMS_pf_bps_rotate_$(offset) := \

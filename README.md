@@ -148,7 +148,7 @@ Each figure names the target that measured it. Nothing else is claimed.
 | format commit and soft reset after the applied frequency left zero; commits of `adapt_en` alone beside free groups | bit-exact from the restart block; the groups never change | `make restart_after_freq adapt_en_commit_groups` |
 | slips on one and eight groups at the new `D`, one on a pilot | every step corrected, bit-exact | `make slips_groups` |
 | CI on this 8-core machine, clean clone of the last RTL and test commit, empty HOME, with the engine's channel-range runs beside it for its first 20 minutes | lint, test and elab 1,316 s, coverage report 2 s, mutants and formal 960 s: 2,290 s for the six targets, against an aim of half an hour (missed under that load, known issues) | `.ci/run` |
-| synthesis of the whole engine, default build, ASAP7 slow corner | not run on this version; the previous version missed by 98 ps (known issues) | `make synth` |
+| synthesis of the whole engine, default build, ASAP7 slow corner | 3,531,936 cells, 535,284 um2, worst setup slack -90 ps (missed, total -736 ps); all of the 20 worst paths run from one adaptation filter's window register to its products (known issues) | `make synth` |
 | worst setup slack of each unit alone | table below | `make synth-unit UNIT=...` |
 
 Synthesis of each unit alone, default build, ASAP7 slow corner, with buffer
@@ -172,7 +172,7 @@ version, on its final RTL.
 | `pf_bps` (previous version) | +64 ps | rotator phasor register to its product | 988,942 | 135,670 |
 | `pf_pilot` | +98 ps | forwarded lock state to the stored state | 94,396 | 15,350 |
 | `pf_demap` | +417 ps | descriptor line to the scaled metric register | 85,605 | 12,295 |
-| `pf_adapt` | +111 ps | gradient products to the bank's block sum | 425,638 | 71,429 |
+| `pf_adapt` | +76 ps | gradient sum to the step factor's `3G` register | 423,016 | 71,201 |
 | `pf_egress` | +293 ps | read pointer to `m_axis_tuser_o` | 43,865 | 9,083 |
 
 ### Layout
@@ -227,7 +227,8 @@ min build:
 - `pf_adapt_delay`, the adaptation's two delay lines (18 register file
   macros), `pf_adapt_dd`, its decision-directed errors with their eight
   rotators, `pf_adapt_grad`, the error choice, products and lane sums of
-  one filter (four in the adaptation), `pf_adapt_bank`, the gradient bank,
+  one filter (two in the adaptation), `pf_adapt_grad_inverted`, the same
+  with its window register held complemented (the other two), `pf_adapt_bank`, the gradient bank,
   and `pf_adapt_step`, the step-size rounding, saturation and orthogonality
   constraint. `pf_adapt` holds no logic of its own, only these instances
   and simulation checks, so with these pieces the whole adaptation is laid
@@ -282,7 +283,8 @@ proved equal to its RTL by `make equiv-PIECE`.
 | `pf_bps_rotate_7` | 2,918 | 378 | 48% | 533 / 987 | 54 / 31 | 0 | 0 |
 | `pf_adapt_delay` | 5,527 | 4,721 | 50% | 968 / 1,060 | 36 / 28 | 0 | 0 |
 | `pf_adapt_dd` | 25,277 | 3,345 | 48% | 584 / 1,070 | 47 / 20 | 0 | 0 |
-| `pf_adapt_grad` | 43,638 | 5,968 | 50% | 100 / 762 | 38 / 53 | 0 | 0 |
+| `pf_adapt_grad` | 43,638 | 5,968 | 50% | 100 / 762 | 38 / 54 | 0 | 0 |
+| `pf_adapt_grad_inverted` | 42,767 | 5,980 | 50% | 85 / 755 | 39 / 53 | 0 | 0 |
 | `pf_adapt_bank` | 39,652 | 5,436 | 56% | 270 / 1,112 | 43 / 29 | 0 | 0 |
 | `pf_adapt_step` | 63,661 | 7,513 | 61% | 55 / 772 | 55 / 23 | 0 | 0 |
 | `pf_adapt_radii` | 826 | 125 | 50% | 1,171 / 1,313 | 46 / 25 | 0 | 0 |
@@ -299,9 +301,9 @@ proved equal to its RTL by `make equiv-PIECE`.
 Every row is from `make pnr-PIECE` and `make equiv-PIECE`, read by `make
 pnr-report`. The rows of `pf_sched`, `pf_regs`, `pf_ingress`,
 `pf_ctx_store`, `pf_egress`, `pf_pilot`, `pf_adapt_delay`, `pf_adapt_step`,
-`pf_adapt_ctrl`, `pf_foe_ramp`, `pf_foe_desc_line` and `pf_foe_average`
-are of this version, whose RTL changed them. The other 32 rows are of the
-previous version: their logic did not change, but the pieces whose ports
+`pf_adapt_ctrl`, `pf_adapt_grad`, `pf_adapt_grad_inverted`, `pf_foe_ramp`,
+`pf_foe_desc_line` and `pf_foe_average` are of this version, whose RTL
+changed them. The other 31 rows are of the previous version: their logic did not change, but the pieces whose ports
 carry the descriptor (`pf_demap`, the descriptor lines and the phase
 search's modules that take it) now have 16 more pins for the applied
 frequency, and they were not laid out again. The estimator's symbol delay
@@ -329,14 +331,14 @@ beside them.
 | synthesis of the min build, ASAP7 slow corner | 829,700 cells, 130,269 um2, worst setup slack -23 ps (missed, total -55 ps on four endpoints), from the scheduler's slot register to its lanes' shrink and own-count registers | `make gate-synth` |
 | `share_4` on the synthesized min build, against the model | pass, 600 beats checked | `make gate-test` |
 | control outputs from an unknown start, synthesized min build | known in all 65 checks, in reset and over 64 cycles after it | `make reset-check` |
-| routed netlists proved equal to the RTL | the 12 pieces laid out on this version | `make equiv-PIECE` after each `make pnr-PIECE` |
+| routed netlists proved equal to the RTL | the 14 pieces laid out on this version | `make equiv-PIECE` after each `make pnr-PIECE` |
 
 ## Release status
 
 We do not call this block released. The checks below were run on this
 version unless the row says otherwise. The known issues that follow keep it
-from release: the whole engine's synthesis at 425 MHz was not run on this
-version (the previous version missed), the min build's synthesis misses by
+from release: the whole engine misses 425 MHz in synthesis by 90 ps, the
+min build's synthesis misses by
 23 ps, `pf_foe` alone misses 425 MHz, one
 DP-16-QAM channel of the channel ranges misses its BER bound,
 `format_reconfig_28` keeps bit errors after its relock, and `cma_hold`
@@ -350,11 +352,11 @@ fails on a DP-8-QAM half-turn slip.
 | line, branch and cover-point coverage, 83 of 85 tests (without the two known failures) | 96.4% / 94.4% / 98.6% (209 of 212 bins), target 90% met | `make coverage` |
 | formal proofs, min build | 4 of 4 proofs (three by k-induction, one by PDR) and 4 of 4 cover runs passed | `make formal` |
 | planted faults, 31 rows | 30 killed, 1 waived as equivalent (m40), none survived | `make mutants` |
-| whole-engine synthesis at 425 MHz, default build | not run on this version (previous version: missed, -98 ps) | `make synth` |
+| whole-engine synthesis at 425 MHz, default build | missed: -90 ps (total -736 ps), 3,531,936 cells, 535,284 um2 | `make synth` |
 | each unit alone at 425 MHz, default build | 9 of the 10 units run on this version met, `pf_foe` missed (-53 ps); `pf_ffe` and `pf_bps` not run again | `make synth-unit UNIT=...` |
 | whole-engine synthesis at 425 MHz, min build | missed: -23 ps (total -55 ps), 829,700 cells, 130,269 um2 (previous version +12 ps) | `make gate-synth` |
-| layout of the min build's pieces, WC and BC | the 12 pieces laid out on this version met, with no DRC and nothing unrouted; 32 rows are of the previous version | `make pnr-PIECE` |
-| routed netlists equal to their RTL | the 12 pieces of this version proved | `make equiv-PIECE` for each piece |
+| layout of the min build's pieces, WC and BC | the 14 pieces laid out on this version met, with no DRC and nothing unrouted; 31 rows are of the previous version | `make pnr-PIECE` |
+| routed netlists equal to their RTL | the 14 pieces of this version proved | `make equiv-PIECE` for each piece |
 | gate-level top-level test, synthesized min build | `share_4` passes, 600 beats against the model | `make gate-test` |
 | control outputs from an unknown start, synthesized min build | all known, 65 checks | `make reset-check` |
 | accuracy against the floating-point model, and the engine on the same vectors | within both bounds (-0.4% BER, +0.02 dB); the engine bit-exact on all 5,500 beats | `make accuracy` |
@@ -363,15 +365,23 @@ fails on a DP-8-QAM half-turn slip.
 
 ## Known issues
 
-- The whole engine's synthesis (`make synth`, default build) was not run on
-  this version. On the previous version it missed 425 MHz by 98 ps (best
-  figure -14 ps), with the worst paths at two adaptation filters' window
-  registers that synthesis joined and at the pilot unit's forward flag.
-  This version takes the pop out of the ingress head number's carry chain
-  (a registered successor picked by the pop) and gives each pilot lane group
-  its own copy of the forward flag and hunt count; their effect on the
-  whole engine is not measured. The joined window registers are not yet
-  kept apart.
+- The whole engine misses 425 MHz in synthesis (`make synth`, default
+  build): -90 ps, total -736 ps, on the last commit. All of the 20 worst
+  paths run from the window register of the adaptation filter of output X
+  and input X into its products (-90 to +23 ps). Two attempts were made on
+  this version. The first run, with the ingress head number's successor
+  registered (the pop no longer enters a carry chain) and per-lane-group
+  copies of the pilot unit's forward flag and hunt counts, took the
+  scheduler-to-ingress and pilot paths of the previous version out of the
+  20 worst, and missed by 242 ps (total -2,054 ps) at the window registers
+  of two filters of one input, which synthesis had joined into one register
+  driving 58 loads. The second holds one of those two registers
+  complemented, so they stay apart, and gave -90 ps. The remaining paths
+  start at the window register of the filter that holds it uncomplemented,
+  in one of its four instances. The next step is a copy of that register
+  per pair of products, structurally different from the other copies, or a
+  product split one stage further. The whole-engine figure was not run
+  again after the last documentation commits, which change no RTL.
 - The min build's whole-engine synthesis (`make gate-synth`) misses by
   23 ps (total -55 ps on four endpoints), from the scheduler's slot register
   to one calendar lane's shrink and own-count registers. The scheduler's
