@@ -147,7 +147,7 @@ Each figure names the target that measured it. Nothing else is claimed.
 | records with adaptation off, the estimate still applied at `n + D`; `foe_en` cleared and set again | bit-exact and no bit error after lock; 217 records with a zero tap update applied over the three runs | `make foe_track_adapt_off` |
 | format commit and soft reset after the applied frequency left zero; commits of `adapt_en` alone beside free groups | bit-exact from the restart block; the groups never change | `make restart_after_freq adapt_en_commit_groups` |
 | slips on one and eight groups at the new `D`, one on a pilot | every step corrected, bit-exact | `make slips_groups` |
-| CI on this 8-core machine, clean clone of the last RTL and test commit, empty HOME, with the engine's channel-range runs beside it for its first 20 minutes | lint, test and elab 1,316 s, coverage report 2 s, mutants and formal 960 s: 2,290 s for the six targets, against an aim of half an hour (missed under that load, known issues) | `.ci/run` |
+| CI on this 8-core machine, clean clone of the commit before the adaptation filter's complemented window register (the last RTL change, after which lint, the adaptation unit benches, `share_4`, `share_4_min` and `adapt_resume` were run again), empty HOME, with the engine's channel-range runs beside it for its first 20 minutes | lint, test and elab 1,316 s, coverage report 2 s, mutants and formal 960 s: 2,290 s for the six targets, against an aim of half an hour (missed under that load, known issues) | `.ci/run` |
 | synthesis of the whole engine, default build, ASAP7 slow corner | 3,531,936 cells, 535,284 um2, worst setup slack -90 ps (missed, total -736 ps); all of the 20 worst paths run from one adaptation filter's window register to its products (known issues) | `make synth` |
 | worst setup slack of each unit alone | table below | `make synth-unit UNIT=...` |
 
@@ -380,8 +380,7 @@ fails on a DP-8-QAM half-turn slip.
   start at the window register of the filter that holds it uncomplemented,
   in one of its four instances. The next step is a copy of that register
   per pair of products, structurally different from the other copies, or a
-  product split one stage further. The whole-engine figure was not run
-  again after the last documentation commits, which change no RTL.
+  product split one stage further.
 - The min build's whole-engine synthesis (`make gate-synth`) misses by
   23 ps (total -55 ps on four endpoints), from the scheduler's slot register
   to one calendar lane's shrink and own-count registers. The scheduler's
