@@ -157,7 +157,8 @@ same cycle.
    * - ``irq_o``
      - out
      - 1
-     - level interrupt
+     - level interrupt from a flop, high in the cycle after ``IRQ_PENDING``
+       is non-zero, low in reset
 
 Ingress stream
 --------------
@@ -182,9 +183,10 @@ Arrival contract
 ~~~~~~~~~~~~~~~~
 
 A context holding ``k`` slots may receive at most ``ceil(k*n/32) + 1`` beats in
-any ``n`` consecutive cycles. Under this contract the four-block FIFO never
-overflows, because the calendar serves every held group once in every eight
-cycles.
+any ``n`` consecutive cycles. A window that spans the round start at which
+the share changes counts with the smaller share. Under this contract the
+four-block FIFO never overflows, because the calendar serves every held
+group once in every eight cycles.
 
 Calendar
 --------
@@ -284,8 +286,8 @@ generator must place symbol centers on even samples.
 Tap updates
 ~~~~~~~~~~~
 
-The update delay is ``D = M*groups = 6*groups`` blocks (6 to 48), fixed per
-generation. An update period is ``U = 2^upd_log2`` blocks. Every block ``n``
+The update delay is ``D = M*groups = 6*groups`` blocks (6 to 48, and 0
+without groups), fixed per generation. An update period is ``U = 2^upd_log2`` blocks. Every block ``n``
 that ends a period (``(n+1) mod U = 0``) forms a record, whatever
 ``adapt_en``. The record holds:
 
@@ -315,9 +317,12 @@ An update sums ``4U`` gradient terms, so the step per symbol follows
 
 The tap loop lags by about ``D + U/2`` blocks. The settings below for one
 and for seven or eight groups come from floating-point channel runs at
-``D = 6*groups`` (``make channel-ranges-float``, three seeds), with
-DP-QPSK and DP-16-QAM at ``L`` = 20 ADC units, 10 and 50 ps DGD and 10 and
-100 kHz polarization rotation. On one group a period of 16 blocks does not
+``D = 6*groups`` (``make channel-ranges-float``, three seeds), with DP-QPSK
+at ``L`` = 32 ADC units and 14 dB SNR, DP-16-QAM at ``L`` = 20 ADC units and
+24 dB SNR, 10 and 50 ps DGD, and the polarization state turning at a constant
+rate of 10 or 100 kHz about a fixed random axis of the Poincare sphere. No
+row is given for two to six groups, which were not run. The recommended
+settings under the formats (``upd_log2`` = 4) are legal there. On one group a period of 16 blocks does not
 follow 100 kHz rotation, so we use ``upd_log2`` = 2 and keep the step per
 symbol by lowering ``mu_cma`` and ``mu_dd`` by two. ``cma_periods`` = 64
 there gave fewer slips and no lock loss, where 256 lost lock on two of four
@@ -650,6 +655,18 @@ Unwrap keeps ``u`` per polarization, modulo ``4*PHASES``, with initial value
   delta = (bh_j - u) mod PHASES;  if delta >= PHASES/2: delta -= PHASES
   u     = (u + delta) mod 4*PHASES
 
+The inner points of DP-8-QAM form a QPSK ring, so a window of inner points
+scores alike at ``bh_j`` and a quarter turn away, at the partner
+``bh_j' = (bh_j + PHASES/2) mod PHASES``. The window is ambiguous when
+``W_j[bh_j'] - W_j[bh_j] <= W_j[bh_j] >> 1``. For DP-8-QAM an ambiguous window
+steps to whichever of the two is nearer ``u``::
+
+  delta = (bh_j - u) mod (PHASES/2);  if delta >= PHASES/4: delta -= PHASES/2
+  u     = (u + delta) mod 4*PHASES
+
+Every other window, and every window of the other formats, takes the first
+rule.
+
 The sub-block's phase in table units is
 ``mu_j = (((u - PHASES/2) mod 4*PHASES) * st) mod 1024`` and its output is
 ``s = derot(z, mu_j)``, with decision ``d(s)``. The total phase used by the
@@ -821,8 +838,8 @@ above assume. The CMA radius is ``E|a|^4 / E|a|^2`` in the units of ``m``.
 The steps are for an input whose constellation level ``L`` is 32 ADC units
 (RMS per real component of 22.6, 32, 55.4 and 71.6 for the four formats) and
 for ``upd_log2`` = 4, which is legal at every share. Every format also takes
-``cma_periods`` = 8, ``foe_alpha`` = 10 and ``foe_en`` set, with ``rde``
-set or clear.
+``cma_periods`` = 64, ``foe_alpha`` = 10 and ``foe_en`` set, with ``rde``
+set or clear (clear for DP-BPSK).
 
 .. list-table::
    :header-rows: 1
@@ -914,7 +931,8 @@ was in force at that slot. In each cycle:
    high, the owner's head block is presented.
 2. Otherwise the next context in round-robin order after the last one
    presented by this rule, whose queue holds a block and whose ready bit of
-   cycle ``t - 1`` is high, is presented.
+   cycle ``t - 1`` is high, is presented. After reset the search starts at
+   context 0.
 3. Otherwise, if the owner's queue holds a block, it is presented.
 4. Otherwise ``m_axis_tvalid_o`` is low.
 
@@ -954,7 +972,8 @@ slot up to 23 are sampled at the end of slot 23 and applied at the next round
 start (slot 0). Later ones wait for the round after. At the round start the
 pending commits are applied in context order against the free groups. A
 commit is rejected whole, with the commit-reject flag and no other effect,
-when a field is illegal or too few groups are free. An applied commit copies
+when a field is illegal or too few groups are free. A rejected commit leaves
+a soft reset requested with it to apply alone. An applied commit copies
 the sampled shadow to the active registers, increments the epoch and, for a
 restarting change, the generation. Blocks issued from that round start on use
 the new configuration.
@@ -962,9 +981,10 @@ the new configuration.
 A commit to zero groups drains the context. Its FIFO is flushed (counted as
 drops) and no block is issued, but its groups stay reserved, and so do the
 egress cycles they own, until no block of the context is in flight and its
-egress queue is empty at a sample point. They are released at the round start
-that follows. A draining context may commit a share again and
-then takes back its reserved groups. If its drain ends in the round of that
+egress queue is empty at the start of a slot 23. They are released at the
+round start that follows. A context that holds no groups does not drain. A
+draining context may commit a share again and then takes back its reserved
+groups as if it held them. If its drain ends in the round of that
 commit, the groups are released first and the commit takes the
 lowest-numbered free groups. ``LIVE.draining`` shows the state. A commit of another context
 cannot take reserved groups.
@@ -974,6 +994,11 @@ context's FIFO, increments epoch and generation, and drops the context's
 older blocks at egress, both queued and still in the pipeline (counted as
 reset drops). Other contexts are not affected. A commit and a soft reset
 applied together act as one restarting commit that also flushes.
+
+A flush empties the FIFO in the round-start cycle that applies it, and a beat
+that arrives in that cycle is judged on the empty FIFO. After a soft reset it
+is accepted as the first beat of the new generation, and a context that
+starts draining drops it.
 
 A block is dropped at egress as a reset drop exactly when it was issued
 before a soft reset of its context that has since been applied. A block
@@ -987,8 +1012,10 @@ cycle it arrives, and a queued block from the next cycle on.
 The global reset clears all state, sets every register to its reset value
 and leaves every context without groups. While the synchronized reset is
 asserted ``s_axis_tready_o``, ``m_axis_tvalid_o`` and ``pready_o`` are low.
-The first cycle after it ends already accepts a beat and an APB access. There
-is one clock domain, so there is no partial reset.
+The first cycle after it ends already accepts a beat and an APB access. An
+access phase held while the synchronized reset is asserted waits and
+completes in the first cycle after it, with the read data or the error of
+that cycle. There is one clock domain, so there is no partial reset.
 
 Registers
 ---------
@@ -1039,12 +1066,15 @@ Global registers
      - GROUP_OWNER
      - RO
      - 0
-     - [4g+3:4g] owner of group ``g``
+     - [4g+3:4g] owner of group ``g``: the draining context for a reserved
+       group, and 0 for a free group, which GROUP_STATE tells apart from
+       context 0
    * - 0x018
      - GROUP_STATE
      - RO
      - 0
-     - [7:0] group held, [15:8] group reserved by a draining context
+     - [7:0] group held, [15:8] group reserved by a draining context (a
+       reserved group shows in [15:8] only)
    * - 0x01C
      - GLOBAL_STATUS
      - W1C
@@ -1126,7 +1156,8 @@ copy with the same layout.
      - RO
      - 0
      - [0] draining, [1] locked, [2] swapped, [3] the mode of the context's last processed block was past CMA (decision- or radius-directed, whatever adapt_en),
-       [15:8] epoch, [19:16] generation, [30:24] update delay ``D``
+       [15:8] epoch, [19:16] generation, [30:24] update delay ``D``, 0
+       while the context holds no groups or drains
    * - 0x20 to 0x2C
      - ACT_CFG0 to ACT_CFG3
      - RO
@@ -1169,8 +1200,34 @@ copy with the same layout.
      - [31:0] beats transferred, wrapping
 
 The 16-bit counters saturate at 0xFFFF. An RC register is cleared by any
-write to it. ``IRQ_PENDING`` and ``irq_o`` are the OR of the STATUS bits
-under their masks.
+write to it. ``IRQ_PENDING`` is the OR of the STATUS bits under their masks,
+and ``irq_o`` follows it one cycle later.
+
+A read returns the register as it stands in the access phase that completes
+it. A counter or flag takes its event at the end of cycle ``t + d``, so a
+read sees it from cycle ``t + d + 1`` on:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycle ``t``
+     - ``d``
+   * - ingress drop, flush, bad TDEST
+     - the beat's or the flush's cycle
+     - 1
+   * - underrun
+     - the owned slot
+     - 1
+   * - commit rejected
+     - the round start that rejects it
+     - 1
+   * - transfer, egress overflow, reset drop
+     - the transfer's or the drop's cycle
+     - 2
+   * - lock acquired, lock lost, slip corrected
+     - the issue cycle of the block in which it happens
+     - 36
 
 Legal values for a commit: any format, ``groups`` up to
 8, ``pilot_period`` 0 or 40 to 256, ``upd_log2`` up to 6, and
@@ -1186,9 +1243,9 @@ Concurrent requests
    * - Requests that meet
      - Outcome
    * - Ingress beat and scheduler read on one FIFO in one cycle
-     - Both happen. Fullness is judged on the occupancy at the start of the
-       cycle, so a beat for a full FIFO is dropped even if a block leaves in
-       the same cycle. A beat is never issued in the cycle it arrives.
+     - Both happen. Fullness is judged after the block issued in that cycle
+       leaves, so a beat meets a full FIFO only when no block leaves it. A
+       beat is never issued in the cycle it arrives.
    * - Commit or soft reset request at the sample point
      - An access phase in slot 23 or earlier is sampled, one in slot 24 or
        later waits a round.
@@ -1197,8 +1254,9 @@ Concurrent requests
        earlier ones released and took.
    * - Shadow write while a commit is pending
      - The shadow value at the sample point is committed.
-   * - A second commit request while one is pending
-     - No effect. One commit is applied.
+   * - A second commit or soft-reset request while one is pending
+     - Before the sample point, no effect, and one is applied. After it, a
+       new request for the round after.
    * - Due record and newly formed record of one context in one cycle
      - Both take effect. The due record is applied to the block being issued
        and the new one waits for its own target.
