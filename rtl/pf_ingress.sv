@@ -50,6 +50,8 @@ module pf_ingress
 
   logic                                      beat;
   logic                                      tdest_ok;
+  logic      [ CONTEXTS-1:0]                 hit;
+  logic      [ CONTEXTS-1:0]                 full;
   logic      [ CONTEXTS-1:0]                 write;
   logic      [ CONTEXTS-1:0]                 pop;
   logic      [ CONTEXTS-1:0][           2:0] drop_count;
@@ -69,15 +71,16 @@ module pf_ingress
   assign tdest_ok        = 32'(s_axis_tdest_i) < CONTEXTS;
   assign bad_tdest_o     = beat && !tdest_ok;
 
+  // Fullness is taken after this cycle's pop and flush. A beat for a full FIFO
+  // that pops is written to the address read in the same cycle, and the RAM
+  // returns the old word to that read.
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
-      logic hit;
-      logic full;
-      hit           = beat && tdest_ok && (s_axis_tdest_i == CTX_W'(c));
-      full          = level_q[c] == LEVEL_BITS'(INGRESS_DEPTH);
-      write[c]      = hit && accept_i[c] && !full;
+      hit[c]        = beat && tdest_ok && (s_axis_tdest_i == CTX_W'(c));
       pop[c]        = pop_i && (pop_ctx_i == CTX_W'(c));
-      drop_count[c] = 3'(hit && !write[c]) + (flush_i[c] ? 3'(level_q[c]) : 3'd0);
+      full[c]       = !flush_i[c] && (level_q[c] == LEVEL_BITS'(INGRESS_DEPTH)) && !pop[c];
+      write[c]      = hit[c] && accept_i[c] && !full[c];
+      drop_count[c] = 3'(hit[c] && !write[c]) + (flush_i[c] ? 3'(level_q[c]) : 3'd0);
     end
   end
 
@@ -85,7 +88,8 @@ module pf_ingress
 
   // POINTERS AND LEVELS
   // A flush drops what was queued at the start of the cycle. A beat written in
-  // the same cycle stays, because it lands at the write pointer. The head
+  // the same cycle stays, because it lands at the write pointer. A full FIFO
+  // that pops and takes a beat in one cycle stays at four blocks. The head
   // number and its successor are both registered, so the pop only selects
   // between them and never enters a carry chain.
   always_comb begin
@@ -175,6 +179,10 @@ module pf_ingress
 
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_checks
     `PF_ASSERT_NEVER(level_max_a, level_q[c] > LEVEL_BITS'(INGRESS_DEPTH))
+    // A beat that the context accepts is never dropped for fullness in a cycle
+    // in which a block leaves its FIFO or the FIFO is flushed.
+    `PF_ASSERT_NEVER(pop_full_drop_a, hit[c] && accept_i[c] && pop[c] && !write[c])
+    `PF_ASSERT_NEVER(flush_beat_drop_a, hit[c] && accept_i[c] && flush_i[c] && !write[c])
     `PF_ASSERT(level_ptr_a, PTR_W'(wr_ptr_q[c] - rd_ptr_q[c]) == PTR_W'(level_q[c]))
     `PF_ASSERT(head_seq_a, head_seq_q[c] + SEQ_W'(level_q[c]) == next_seq_q[c])
     `PF_ASSERT(head_next_a, head_next_q[c] == head_seq_q[c] + SEQ_W'(1))
