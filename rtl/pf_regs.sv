@@ -165,6 +165,8 @@ module pf_regs
   // muxes stored values.
   logic                  setup;
   logic                  access;
+  logic                  wait_state;
+  logic                  decode;
   logic                  write;
   logic [  WINDOW_W-1:0] window;
   logic [  WINDOW_W-1:0] ctx_window;
@@ -182,6 +184,8 @@ module pf_regs
 
   assign setup = psel_i && !penable_i;
   assign access = psel_i && penable_i;
+  assign wait_state = access && !pready_o;
+  assign decode = setup || wait_state;
   assign write = access && pwrite_i;
 
   assign window = paddr_i[APB_ADDR_W-1:7];
@@ -199,23 +203,27 @@ module pf_regs
     end
   end
 
-  // These flops take the setup phase even while the bank is in reset, so a
-  // transfer whose setup phase is the last cycle of reset completes in the
-  // first cycle after it. An access phase always follows a setup phase.
+  // These flops have no reset and take the setup phase even while the bank is
+  // in reset, so a transfer whose setup phase is the last cycle of reset
+  // completes in the first cycle after it. PREADY is low only in reset. An
+  // access phase that waits for it reloads them from the address and direction
+  // that the master holds, so it completes after the reset with the registers
+  // as they stand then.
   always_ff @(posedge clk_i) begin
-    if (setup) begin
+    if (decode) begin
       global_sel_q <= global_hit;
       ctx_sel_q    <= ctx_sel_d;
       word_q       <= word_d;
     end
   end
 
-  // The output flags load every cycle, so one idle cycle in reset makes them
-  // known. They are high only in the cycle after a setup phase, which keeps
-  // every input port off the paths to PRDATA and PSLVERR.
+  // The output flags load every cycle, so one idle or setup cycle in reset
+  // makes them known, and so does a waiting access phase, whose inputs are
+  // the held ones. They are high only in the access phase, which keeps every
+  // input port off the paths to PRDATA and PSLVERR.
   always_ff @(posedge clk_i) begin
-    error_q <= setup && !global_hit && !ctx_hit;
-    read_q  <= setup && !pwrite_i;
+    error_q <= decode && !global_hit && !ctx_hit;
+    read_q  <= decode && !pwrite_i;
   end
 
   for (genvar b = 0; b < APB_STRB_W; b++) begin : g_mask
@@ -494,13 +502,30 @@ module pf_regs
     end
   end
 
+  // INTERRUPT
+  // The interrupt is registered, so irq_o is high in cycle t + 1 exactly when
+  // IRQ_PENDING, read in cycle t, is not zero. It is low in reset and in the
+  // first cycle after it.
+  logic irq_d;
+  logic irq_q;
+
+  assign irq_d = (|irq_pending) || (global_status_q && global_mask_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= irq_d;
+    end
+  end
+
   // APB OUTPUTS
   // PREADY follows the synchronized reset directly so that the first cycle
   // after its release already completes an access.
   assign pready_o  = rst_ni;
   assign pslverr_o = error_q;
   assign prdata_o  = read_q ? rdata : '0;
-  assign irq_o     = (|irq_pending) || (global_status_q && global_mask_q);
+  assign irq_o     = irq_q;
 
   logic unused_pprot;
   assign unused_pprot = ^pprot_i;
@@ -517,8 +542,13 @@ module pf_regs
                     "BUILD1 M and PENDING fields")
   `PF_STATIC_ASSERT(g_latency_fit, EGRESS_OWN_DELAY < 256, "LATENCY field is 8 bits")
 
-  `PF_ASSERT(apb_setup_first_a, access |-> $past(setup))
+  `PF_ASSERT(apb_setup_first_a, access |-> $past(setup || wait_state))
   `PF_ASSERT(apb_stable_a, access |-> ($stable(paddr_i) && $stable(pwrite_i)))
+  // The master holds an access phase that waits, and so do the decode flops.
+  `PF_ASSERT(apb_wait_held_a, $past(wait_state) |-> (access && $stable({paddr_i, pwrite_i})))
+  `PF_ASSERT(apb_wait_wdata_a, ($past(wait_state) && pwrite_i) |-> $stable({pwdata_i, pstrb_i}))
+  `PF_ASSERT(apb_wait_decode_a, $past(wait_state) |-> $stable({global_sel_q, ctx_sel_q, word_q,
+                                                               read_q, error_q}))
   `PF_ASSERT_KNOWN(apb_select_known_a, psel_i)
   `PF_ASSERT_KNOWN_IF(apb_control_known_a, {penable_i, pwrite_i, paddr_i}, psel_i)
   `PF_ASSERT_KNOWN_IF(apb_wdata_known_a, {pwdata_i, pstrb_i}, write)
@@ -527,5 +557,6 @@ module pf_regs
   `PF_ASSERT_NEVER(decode_overlap_a, access && global_sel_q && (ctx_sel_q != '0))
   `PF_ASSERT(ctx_sel_onehot_a, access |-> $onehot0(ctx_sel_q))
   `PF_ASSERT_KNOWN(irq_known_a, irq_o)
+  `PF_ASSERT(irq_follows_a, irq_o == $past(irq_d))
 
 endmodule
