@@ -80,6 +80,7 @@ module pf_bps
 
   // BEST TEST PHASE
   logic [POLS-1:0][SUBS-1:0][TEST_W-1:0] best;
+  logic [POLS-1:0][SUBS-1:0] ambiguous;
 
   for (genvar p = 0; p < POLS; p++) begin : g_argmin_pol
     for (genvar j = 0; j < SUBS; j++) begin : g_argmin_sub
@@ -87,9 +88,10 @@ module pf_bps
           .VALUE_W(BPS_SUM_W),
           .LATENCY(ARGMIN_LAT)
       ) u_argmin (
-          .clk_i   (clk_i),
-          .values_i(window[p][j]),
-          .index_o (best[p][j])
+          .clk_i      (clk_i),
+          .values_i   (window[p][j]),
+          .index_o    (best[p][j]),
+          .ambiguous_o(ambiguous[p][j])
       );
     end
   end
@@ -98,14 +100,15 @@ module pf_bps
   logic [POLS-1:0][SUBS-1:0][LUT_W-1:0] index;
 
   pf_bps_unwrap u_unwrap (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .best_i   (best),
-      .valid_i  (stage_desc[UNWRAP_AT].valid),
-      .ctx_i    (stage_desc[UNWRAP_AT].ctx),
-      .restart_i(stage_desc[UNWRAP_AT].restart),
-      .format_i (stage_desc[UNWRAP_AT].cfg.format),
-      .index_o  (index)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .best_i     (best),
+      .ambiguous_i(ambiguous),
+      .valid_i    (stage_desc[UNWRAP_AT].valid),
+      .ctx_i      (stage_desc[UNWRAP_AT].ctx),
+      .restart_i  (stage_desc[UNWRAP_AT].restart),
+      .format_i   (stage_desc[UNWRAP_AT].cfg.format),
+      .index_o    (index)
   );
 
   // PHASE OF THE ADAPTED SYMBOLS

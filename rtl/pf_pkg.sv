@@ -74,6 +74,7 @@ package pf_pkg;
   localparam int unsigned BPS_DIST_SHIFT = 3;
   localparam int unsigned BPS_DIST_CAP = 31;
   localparam int unsigned BPS_SUM_W = 16;
+  localparam int unsigned BPS_TIE_SHIFT = 1;  // partner margin, a window's best value shifted right
   localparam int unsigned UNWRAP_W = $clog2(4 * PHASES);
   localparam int unsigned LLR_W = 5;
   localparam int unsigned LLR_SHIFT = 8;
