@@ -9,6 +9,7 @@ namespace pf {
 namespace {
 
 const int SUB_SYMS = 8;
+constexpr int kBpsTieShift = 1;  // ambiguous within W >> 1 of the partner
 
 int64_t dist(const Cplx& r, const Cplx& d) {
   const int64_t dr = std::min<int64_t>(std::llabs(r.re - d.re) >> 3, 31);
@@ -28,6 +29,26 @@ void Bps::restart() {
 }
 
 int Bps::step(int format, int phases) { return (half_turn(format) ? 512 : 256) / phases; }
+
+Bps::Estimate Bps::estimate(const std::vector<int64_t>& window) {
+  const int phases = static_cast<int>(window.size());
+  Estimate e;
+  for (int b = 1; b < phases; ++b) {
+    if (window[b] < window[e.best]) e.best = b;
+  }
+  const int64_t partner = window[(e.best + phases / 2) % phases];
+  e.ambiguous = partner - window[e.best] <= (window[e.best] >> kBpsTieShift);
+  return e;
+}
+
+int64_t Bps::unwrap(int format, int phases, int64_t u, const Estimate& estimate) {
+  // DP-8-QAM inner points form a QPSK ring, so a window of them also fits a quarter turn away.
+  // An ambiguous window therefore moves u to the nearer of the pair instead of to bh.
+  const int range = (format == FMT_8QAM && estimate.ambiguous) ? phases / 2 : phases;
+  int64_t delta = mod(estimate.best - u, range);
+  if (delta >= range / 2) delta -= range;
+  return mod(u + delta, 4 * phases);
+}
 
 void Bps::process(const Config& cfg, const SymBlock& z, const std::vector<int64_t>& phi, SymBlock& s,
                   SymBlock& d, std::vector<std::vector<int64_t>>& theta) {
@@ -55,21 +76,12 @@ void Bps::process(const Config& cfg, const SymBlock& z, const std::vector<int64_
       }
 
       // WINDOW AND ESTIMATE
-      int best = 0;
-      int64_t best_window = -1;
-      for (int b = 0; b < phases; ++b) {
-        const int64_t window = last_sum_[p][b] + sum[b];
-        if (best_window < 0 || window < best_window) {
-          best_window = window;
-          best = b;
-        }
-      }
+      std::vector<int64_t> window(phases);
+      for (int b = 0; b < phases; ++b) window[b] = last_sum_[p][b] + sum[b];
       last_sum_[p] = sum;
 
       // UNWRAP
-      int64_t delta = mod(best - unwrap_[p], phases);
-      if (delta >= phases / 2) delta -= phases;
-      unwrap_[p] = mod(unwrap_[p] + delta, modulus);
+      unwrap_[p] = unwrap(cfg.format, phases, unwrap_[p], estimate(window));
       const int64_t mu = mod(mod(unwrap_[p] - phases / 2, modulus) * st, 1024);
 
       for (int k = j * sub_len; k < (j + 1) * sub_len; ++k) {

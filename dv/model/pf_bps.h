@@ -18,6 +18,14 @@ class Bps {
   int64_t unwrapped(int pol) const { return unwrap_[pol]; }
   static int step(int format, int phases);  // st, table units between test phases
 
+  // Best test phase of a window, and whether its partner half a search range away comes close
+  struct Estimate {
+    int best = 0;
+    bool ambiguous = false;
+  };
+  static Estimate estimate(const std::vector<int64_t>& window);
+  static int64_t unwrap(int format, int phases, int64_t u, const Estimate& estimate);
+
  private:
   Params params_;
   std::vector<int64_t> last_sum_[2];

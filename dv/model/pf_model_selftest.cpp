@@ -1,5 +1,6 @@
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
 #include <functional>
 #include <random>
 
@@ -950,6 +951,136 @@ void test_bps() {
   }
 }
 
+// PHASE SEARCH TIES
+// Ambiguity and unwrap step of one window of PHASES 8, in every format
+void check_unwrap(const std::vector<int64_t>& window, int64_t u, const int64_t expected[4],
+                  bool expected_ambiguous, const char* what) {
+  const char* names[4] = {"BPSK", "QPSK", "8-QAM", "16-QAM"};
+  char label[160];
+  const Bps::Estimate e = Bps::estimate(window);
+  std::snprintf(label, sizeof label, "%s, ambiguous", what);
+  check(e.ambiguous == expected_ambiguous, label, expected_ambiguous, e.ambiguous);
+  for (int format = 0; format < 4; ++format) {
+    const int64_t seen = Bps::unwrap(format, 8, u, e);
+    std::snprintf(label, sizeof label, "%s, %s unwrap from %lld", what, names[format],
+                  static_cast<long long>(u));
+    check(seen == expected[format], label, expected[format], seen);
+  }
+}
+
+// DP-8-QAM inner points near the grid, turned by the given table units
+std::vector<Cplx> inner_points(int count, int64_t turn, unsigned seed) {
+  std::mt19937 rng(seed);
+  std::vector<Cplx> z(count);
+  for (int k = 0; k < count; ++k) {
+    const Cplx point = {(rng() & 1) ? 128 : -128, (rng() & 1) ? 128 : -128};
+    const Cplx noisy = {point.re + int64_t(rng() % 41) - 20, point.im + int64_t(rng() % 41) - 20};
+    z[k] = rot(noisy, turn, 12);
+  }
+  return z;
+}
+
+void test_bps_ties() {
+  // Estimate and unwrap alone
+  std::vector<int64_t> window = {90, 40, 70, 95, 100, 40, 75, 120};
+  const Bps::Estimate tie = Bps::estimate(window);
+  check(tie.best == 1, "lowest b of a tie", 1, tie.best);
+  const int64_t to_partner[4] = {1, 1, 5, 1};
+  check_unwrap(window, 4, to_partner, true, "exact tie at b 1 and 5");
+  const int64_t wrapped[4] = {1, 1, 29, 1};
+  check_unwrap(window, 31, wrapped, true, "exact tie at b 1 and 5");
+  window[5] = 60;
+  check_unwrap(window, 4, to_partner, true, "partner at the margin");
+  window[5] = 61;
+  const int64_t to_best[4] = {1, 1, 1, 1};
+  check_unwrap(window, 4, to_best, false, "partner one beyond the margin");
+  window[1] = 41;
+  window[5] = 61;
+  check_unwrap(window, 4, to_partner, true, "odd value, partner at the margin");
+  window[5] = 62;
+  check_unwrap(window, 4, to_best, false, "odd value, partner one beyond the margin");
+
+  // Smallest value past the middle, partner below it
+  window = {90, 80, 51, 95, 100, 70, 34, 120};
+  const int64_t below[4] = {6, 6, 2, 6};
+  check_unwrap(window, 4, below, true, "tie at b 6 and 2");
+  const Bps::Estimate past = Bps::estimate(window);
+  check(past.best == 6, "smallest value past the middle", 6, past.best);
+
+  // A zero window only ties with a zero partner
+  const std::vector<int64_t> zeros(8, 0);
+  const int64_t stay[4] = {0, 0, 4, 0};
+  check_unwrap(zeros, 4, stay, true, "zero window");
+  window = {0, 3, 3, 3, 1, 3, 3, 3};
+  const int64_t to_zero[4] = {0, 0, 0, 0};
+  check_unwrap(window, 4, to_zero, false, "zero value, partner 1");
+
+  // Sixteen noisy inner points at b 5 (one step of 64 table units) fit exactly as well at b 1.
+  // The unwrap starts at 4, nearer to the partner b 5, and must step there.
+  Params params;
+  params.syms = 16;
+  params.phases = 8;
+  const SymBlock z(2, inner_points(16, 64, 5));
+  int64_t at_best = 0, at_partner = 0, elsewhere = -1;
+  for (int b = 0; b < 8; ++b) {
+    int64_t sum = 0;
+    for (const Cplx& point : z[0]) {
+      const Cplx r = derot(point, mod((b - 4) * 64, 1024));
+      const Cplx e = Demap::decide(FMT_8QAM, 128, r);
+      const int64_t dr = std::min<int64_t>(std::llabs(r.re - e.re) >> 3, 31);
+      const int64_t di = std::min<int64_t>(std::llabs(r.im - e.im) >> 3, 31);
+      sum += dr * dr + di * di;
+    }
+    if (b == 1) at_best = sum;
+    if (b == 5) at_partner = sum;
+    if (b != 1 && b != 5 && (elsewhere < 0 || sum < elsewhere)) elsewhere = sum;
+  }
+  check(at_best == at_partner && at_best > 0, "exact tie of inner points", at_best, at_partner);
+  check(elsewhere > at_best, "inner points fit best at b 1 and 5", at_best, elsewhere);
+
+  Config cfg;
+  cfg.format = FMT_8QAM;
+  Bps bps(params);
+  const std::vector<int64_t> phi(16, 0);
+  SymBlock s, d;
+  std::vector<std::vector<int64_t>> theta;
+  bps.process(cfg, z, phi, s, d, theta);
+  check(bps.unwrapped(0) == 5, "unwrap to the partner on inner points", 5, bps.unwrapped(0));
+  check(bps.unwrapped(1) == 5, "unwrap to the partner on inner points, Y", 5, bps.unwrapped(1));
+  for (int k = 0; k < 16; ++k) check_point(s[0][k], derot(z[0][k], 64), "inner points kept");
+}
+
+// A window of inner points then the whole grid, both at b 4. The unwrap must stay at 4, where a
+// quarter turn on the inner points and a second one on the grid would leave a half-turn slip.
+void test_bps_no_slip() {
+  Params params;
+  params.syms = 16;
+  params.phases = 8;
+  Config cfg;
+  cfg.format = FMT_8QAM;
+  Bps bps(params);
+  const std::vector<int64_t> phi(16, 0);
+  std::mt19937 rng(7);
+  SymBlock s, d;
+  std::vector<std::vector<int64_t>> theta;
+
+  const SymBlock inner(2, inner_points(16, 0, 9));
+  bps.process(cfg, inner, phi, s, d, theta);
+  check(bps.unwrapped(0) == 4, "unwrap held on inner points", 4, bps.unwrapped(0));
+
+  SymBlock grid(2, std::vector<Cplx>(16));
+  for (int p = 0; p < 2; ++p) {
+    for (int k = 0; k < 16; ++k) {
+      const int64_t x = (k % 4) * 256 - 384;  // -3L, -L, L, 3L in turn
+      grid[p][k] = {x, (rng() & 1) ? 128 : -128};
+    }
+  }
+  bps.process(cfg, grid, phi, s, d, theta);
+  check(bps.unwrapped(0) == 4 && bps.unwrapped(1) == 4, "unwrap held on the grid", 4,
+        bps.unwrapped(0));
+  for (int k = 0; k < 16; ++k) check_point(s[1][k], grid[1][k], "grid kept");
+}
+
 // CORDIC AGAINST ATAN2
 void test_cordic() {
   const double pi = std::acos(-1.0);
@@ -1583,6 +1714,8 @@ int main() {
   test_period_modes();
   test_largest_gradient();
   test_bps();
+  test_bps_ties();
+  test_bps_no_slip();
   test_cordic();
   test_chain();
   test_frame_lag();

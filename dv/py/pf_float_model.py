@@ -14,6 +14,7 @@ MOMENT = {"bpsk": 1.0, "qpsk": 2.0, "8qam": 52 / 6, "16qam": 13.2}        # E|a|
 INNER_PAIR = 8  # |v|^2 bound of two DP-8-QAM inner points over level^4, twice their own
 RING_BOUNDS = (6, 14)  # DP-16-QAM |y|^2 bounds over level^2 of the inner and the outer ring
 QAM8_HELD_BLOCKS = 64  # DP-8-QAM estimate held at zero over the first blocks
+TIE_MARGIN = 0.5  # a window is ambiguous when its partner is within this fraction of its best
 
 HUNT, VERIFY, LOCKED = range(3)
 MAX_UPDATES = 4095  # the count of updates formed saturates here
@@ -119,6 +120,20 @@ def step(cfg, radial):
     """Tap step of the CMA and radius-directed errors, or of the decision-directed one."""
     mu, half = (cfg.mu_cma, cfg.mu_cma_half) if radial else (cfg.mu_dd, cfg.mu_dd_half)
     return (1.5 if half else 1.0) * 2.0 ** -mu
+
+
+def unwrap_step(u, window, fmt, phases):
+    """Unwrapped test phase after one window, modulo 4*phases."""
+    best = int(np.argmin(window))
+    partner = (best + phases // 2) % phases
+    ambiguous = window[partner] - window[best] <= window[best] * TIE_MARGIN
+    # DP-8-QAM inner points also fit a quarter turn away, so an ambiguous window steps to the
+    # nearer of the pair
+    span = phases // 2 if fmt == "8qam" and ambiguous else phases
+    delta = (best - u) % span
+    if delta >= span // 2:
+        delta -= span
+    return (u + delta) % (4 * phases)
 
 
 def ring_radius(m, fmt, level):
@@ -321,11 +336,8 @@ class Receiver:
         self.previous_distance = subs[:, -1]
         angle = np.empty(z.shape)
         for pol in range(2):
-            for j, best in enumerate(np.argmin(sums[pol], axis=1)):
-                delta = (best - self.unwrap[pol]) % cfg.phases
-                if delta >= cfg.phases // 2:
-                    delta -= cfg.phases
-                self.unwrap[pol] = (self.unwrap[pol] + delta) % steps
+            for j, window in enumerate(sums[pol]):
+                self.unwrap[pol] = unwrap_step(self.unwrap[pol], window, cfg.format, cfg.phases)
                 unwrapped = (self.unwrap[pol] - cfg.phases // 2) % steps
                 angle[pol, j * cfg.sub_syms:(j + 1) * cfg.sub_syms] = unwrapped * cfg.symmetry / cfg.phases
         return z * np.exp(-1j * angle), angle

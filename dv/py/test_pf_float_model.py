@@ -321,6 +321,40 @@ for fmt in model.FORMATS:
           [r["pilot_masked"] for r in frozen] == [r["expected_masked"] for r in frozen]
           and True in [r["pilot_masked"] for r in frozen])
 
+# PHASE SEARCH TIES
+def unwraps(window, u=4):
+    return [int(model.unwrap_step(u, np.array(window, float), fmt, 8)) for fmt in model.FORMATS]
+
+
+tie = [90, 40, 70, 95, 100, 40, 75, 120]
+check("exact tie at b 1 and 5: 8qam steps to the partner, others to b 1", unwraps(tie) == [1, 1, 5, 1])
+check("exact tie at b 1 and 5 from u 31", unwraps(tie, 31) == [1, 1, 29, 1])
+check("partner at the margin", unwraps([90, 40, 70, 95, 100, 60, 75, 120]) == [1, 1, 5, 1])
+check("partner just beyond the margin", unwraps([90, 40, 70, 95, 100, 60.001, 75, 120]) == [1, 1, 1, 1])
+check("tie at b 6 and 2", unwraps([90, 80, 51, 95, 100, 70, 34, 120]) == [6, 6, 2, 6])
+check("zero window", unwraps([0] * 8) == [0, 0, 4, 0])
+
+
+def search(blocks, fmt="8qam"):
+    """Unwrap of both outputs after each block of 16 symbols, PHASES 8."""
+    receiver = model.Receiver(model.Settings(format=fmt, syms=16, phases=8))
+    results = []
+    for z in blocks:
+        s, _ = receiver.bps(np.array([z, z]))
+        results.append((list(receiver.unwrap), s))
+    return results
+
+
+generator = np.random.default_rng(5)
+inner = 128 * (generator.choice([-1, 1], 16) + 1j * generator.choice([-1, 1], 16))
+inner += generator.uniform(-20, 20, 16) + 1j * generator.uniform(-20, 20, 16)
+turned = inner * np.exp(1j * np.pi / 8)
+(u, s), = search([turned])
+check("inner points one step off: 8qam steps to the partner", u == [5, 5] and np.allclose(s[0], inner))
+grid = (np.arange(16) % 4 * 256 - 384) + 128j * generator.choice([-1, 1], 16)
+(u_inner, _), (u_grid, s) = search([inner, grid])
+check("inner points then the grid: no half-turn slip", u_inner == [4, 4] and u_grid == [4, 4] and np.allclose(s[1], grid))
+
 # LABELS AGAINST THE GENERATOR
 for fmt in model.FORMATS:
     k = channel.BITS_PER_SYMBOL[fmt]
