@@ -90,7 +90,10 @@ module pf_bps_tb;
     for (int p = 0; p < POLS; p++) begin
       for (int j = 0; j < Subs; j++) begin
         longint sums[PHASES];
+        longint windows[PHASES];
         longint best_window;
+        longint partner;
+        bit ambiguous;
         longint delta;
         longint mu;
         int best;
@@ -114,18 +117,24 @@ module pf_bps_tb;
         best = 0;
         best_window = -1;
         for (int b = 0; b < PHASES; b++) begin
-          longint window;
-          window = last_sum[c][p][b] + sums[b];
-          if (best_window < 0 || window < best_window) begin
-            best_window = window;
+          windows[b] = last_sum[c][p][b] + sums[b];
+          if (best_window < 0 || windows[b] < best_window) begin
+            best_window = windows[b];
             best = b;
           end
           last_sum[c][p][b] = sums[b];
         end
 
-        // Unwrap
-        delta = modulo(longint'(best) - unwrapped[c][p], PHASES);
-        if (delta >= PHASES / 2) delta -= PHASES;
+        // Ambiguous DP-8-QAM windows step modulo a quarter turn
+        partner = windows[(best+PHASES/2)%PHASES];
+        ambiguous = (partner - best_window) <= (best_window >> 1);
+        if (desc.cfg.format == FMT_8QAM && ambiguous) begin
+          delta = modulo(longint'(best) - unwrapped[c][p], PHASES / 2);
+          if (delta >= PHASES / 4) delta -= PHASES / 2;
+        end else begin
+          delta = modulo(longint'(best) - unwrapped[c][p], PHASES);
+          if (delta >= PHASES / 2) delta -= PHASES;
+        end
         unwrapped[c][p] = modulo(unwrapped[c][p] + delta, 4 * PHASES);
         mu = modulo(modulo(unwrapped[c][p] - PHASES / 2, 4 * PHASES) * step, 1024);
 
