@@ -75,10 +75,10 @@ lint-macros:
 #                    generator, with their own rules in dv/tests.mk)
 #   BUILD            optional name of a shared compiled model
 #
-# Add NAME to TESTS, to KNOWN_FAIL as well if it is a known failure (it runs
-# but does not fail the target), and to SIM_TESTS to run it on the simulator
-# too. A unit bench may keep these lines in its own tests.mk one or two
-# folders below dv/ (dv/unit/NAME/tests.mk), adding to the lists with +=.
+# Add NAME to TESTS, to KNOWN_FAIL as well if it is a known failure (see
+# KNOWN FAILURES below), and to SIM_TESTS to run it on the simulator too. A
+# unit bench may keep these lines in its own tests.mk one or two folders below
+# dv/ (dv/unit/NAME/tests.mk), adding to the lists with +=.
 # DPI-C sources are compiled as C++ here, so C files declare their functions
 # inside extern "C" under __cplusplus.
 #
@@ -118,6 +118,19 @@ pf_cxx_make_flags = OPT_FAST=$(call pf_opt_fast,$(1)) OPT_SLOW=$(PF_OPT_SLOW) OP
 PF_CXX_MAKE_FLAGS = $(call pf_cxx_make_flags,)
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 
+# The cache is bounded, so that a run fits a machine with little disk. A full
+# CI run stores about 0.6 GB, and what the limit evicts is compiled again.
+export CCACHE_MAXSIZE ?= 2G
+
+# A rebuild starts from an empty folder and takes what it can reuse from the
+# compiler cache, so nothing links a model's objects twice. Once a model is
+# linked, its folder keeps the program and Verilator's file lists alone.
+# PF_KEEP_OBJECTS=1 keeps the C++ sources, precompiled headers and objects
+# for debugging.
+PF_KEEP_OBJECTS ?= 0
+pf_prune_model = $(if $(filter 1,$(PF_KEEP_OBJECTS)),true, \
+  find $(1) -type f ! -name '$(2)' ! -name '$(2)__ver*' -delete)
+
 # Every model links the same Verilator runtime, compiled at OPT_GLOBAL with
 # the same command line. A small model compiles it through the compiler cache
 # before any other model starts, so that the models find it in the cache
@@ -136,6 +149,7 @@ $(PF_RUNTIME_DIR)/obj/Vpf_runtime: dv/pf_runtime.sv $(PF_RUNTIME_DIR)/flags
 	  && $(MAKE) --no-print-directory $(PF_SUBMAKE_JOBS) -C $(PF_RUNTIME_DIR)/obj -f Vpf_runtime.mk \
 	    $(PF_CXX_MAKE_FLAGS) VM_GLOBAL_FAST="$(PF_RUNTIME_OBJS)" ) > $(PF_RUNTIME_DIR)/build.log 2>&1 \
 	  || { tail -n 40 $(PF_RUNTIME_DIR)/build.log; echo "[build] runtime FAILED"; exit 1; }
+	@$(call pf_prune_model,$(PF_RUNTIME_DIR)/obj,Vpf_runtime)
 
 # Tests that name the same BUILD share one compiled model, so a testbench that
 # picks its test by plusarg is compiled once per build list.
@@ -164,6 +178,7 @@ $(BUILD_DIR)/$(1)/obj/V$(2)__verFiles.dat: $(BUILD_DIR)/$(1)/flags $(3) $(4) | $
 	@deps="$$$$(sed -e 's/^[^:]*://' $(BUILD_DIR)/$(1)/obj/V$(2)__ver.d | tr '\\\n' '  ')"; \
 	  { echo "$$@: $$$$deps"; echo "$$$$deps:"; } > $(BUILD_DIR)/$(1)/deps.mk
 	@touch $$@
+	@$$(call pf_prune_model,$(BUILD_DIR)/$(1)/obj,V$(2))
 endef
 
 define pf_verilator_test
@@ -218,23 +233,59 @@ PF_FIRST_TESTS ?= formats_shares formats_shares_max formats_shares_min
 PF_TEST_GOALS  := $(filter $(PF_FIRST_TESTS),$(PF_TEST_GOALS)) $(filter-out $(PF_FIRST_TESTS),$(PF_TEST_GOALS))
 PF_RESULT      = $(BUILD_DIR)/$(if $(filter sim:%,$(1)),$(patsubst sim:%,%,$(1))/sim,$(1))/result
 
+# KNOWN FAILURES
+# Every entry of KNOWN_FAIL gives the failure it is known for, the exact text
+# of the line that its run prints, next to it in dv/tests.mk:
+#
+#   KNOWN_FAIL += NAME
+#   KNOWN_FAIL_MESSAGE_NAME := NAME failed: ...
+#
+# (KNOWN_FAIL_MESSAGE_sim_NAME for sim:NAME). The entry counts as a known
+# failure only when its run failed, its log holds that text and every line of
+# the log that matches PF_ERROR_REGEX is the known line itself. Otherwise it
+# counts as failed, so a mismatch, an RTL assertion, a crash or a time-out of
+# a known failure still fails the target, and so does an entry without its
+# message. An entry that passes counts as passed and is named for removal
+# from KNOWN_FAIL. Verilator ends every $fatal with a $stop line at the same
+# place, which is not a failure of its own.
+PF_STOP_REGEX  := ^%Error: [^ ]+: Verilog \$$stop$$
+PF_ERROR_REGEX := %(Error|Fatal)|Assertion\b.*\bfailed|\[PF_ASSERT\]|\b(ERROR|FATAL|FAILED|MISMATCH)\b|terminate called|Segmentation fault|core dumped
+$(foreach t,$(PF_KNOWN),$(eval test-summary: export PF_KNOWN_MESSAGE_$(subst :,_,$(t)) = $$(KNOWN_FAIL_MESSAGE_$(subst :,_,$(t)))))
+.PHONY: test-summary
+
 test:
 	@rm -f $(foreach t,$(PF_ALL_TESTS),$(call PF_RESULT,$(t)))
 	$(if $(strip $(PF_TEST_GOALS)),+@$(MAKE) --no-print-directory -k $(PF_SUBMAKE_JOBS) $(PF_TEST_GOALS) || true)
-	@passed=0; failed=0; failures=; known=; \
+	+@$(MAKE) --no-print-directory test-summary
+
+# The summary line "N passed, M failed" is read by CI and keeps its form.
+test-summary:
+	@passed=0; failed=0; failures=; known=; fixed=; notes=(); \
 	for t in $(PF_REQUIRED); do \
 	  case "$$t" in sim:*) r=$(BUILD_DIR)/$${t#sim:}/sim/result ;; *) r=$(BUILD_DIR)/$$t/result ;; esac; \
 	  if [ "$$(cat $$r 2>/dev/null)" = PASS ]; then passed=$$((passed+1)); \
 	  else failed=$$((failed+1)); failures="$$failures $$t"; fi; \
 	done; \
 	for t in $(PF_KNOWN); do \
-	  case "$$t" in sim:*) r=$(BUILD_DIR)/$${t#sim:}/sim/result ;; *) r=$(BUILD_DIR)/$$t/result ;; esac; \
-	  if [ "$$(cat $$r 2>/dev/null)" = PASS ]; then known="$$known $$t(passed)"; \
-	  else known="$$known $$t"; fi; \
+	  case "$$t" in sim:*) dir=$(BUILD_DIR)/$${t#sim:}/sim ;; *) dir=$(BUILD_DIR)/$$t ;; esac; \
+	  name=PF_KNOWN_MESSAGE_$${t/:/_}; message="$${!name}"; result="$$(cat $$dir/result 2>/dev/null)"; note=; \
+	  if [ "$$result" = PASS ]; then passed=$$((passed+1)); fixed="$$fixed $$t"; continue; fi; \
+	  if [ -z "$$message" ]; then note="no KNOWN_FAIL_MESSAGE_$${t/:/_} is given"; \
+	  elif [ "$$result" != FAIL ]; then note="it has no result"; \
+	  elif ! grep -qF -- "$$message" $$dir/run.log 2>/dev/null; then note="$$dir/run.log does not hold: $$message"; \
+	  else \
+	    other="$$(grep -E '$(PF_ERROR_REGEX)' $$dir/run.log | grep -vF -- "$$message" \
+	      | grep -vE '$(PF_STOP_REGEX)' | head -n 1)"; \
+	    [ -z "$$other" ] || note="$$dir/run.log also holds: $$other"; \
+	  fi; \
+	  if [ -n "$$note" ]; then failed=$$((failed+1)); failures="$$failures $$t"; notes+=("$$t is not its known failure, $$note"); \
+	  else known="$$known$${known:+,} $$t ($$message)"; fi; \
 	done; \
 	mkdir -p $(BUILD_DIR); \
 	{ [ -z "$$failures" ] || echo "failed:$$failures"; \
+	  for note in "$${notes[@]}"; do echo "$$note"; done; \
 	  [ -z "$$known" ] || echo "known failures:$$known"; \
+	  [ -z "$$fixed" ] || echo "passed, to be taken off KNOWN_FAIL:$$fixed"; \
 	  echo "$$passed passed, $$failed failed"; } | tee $(BUILD_DIR)/test-summary.txt; \
 	[ $$failed -eq 0 ]
 
@@ -252,10 +303,13 @@ times:
 # Every model is built with line, branch and user coverage unless COVERAGE=0,
 # so "make test" leaves the data and coverage-report only reads it. The
 # figures count the RTL alone, over every Verilator test in TESTS, and go to
-# build/coverage/summary.txt. The report fails if it cannot be made, and
-# fails on the figures only with PF_COVERAGE_STRICT=1.
-PF_COVERAGE_TARGET ?= 90
-PF_COVERAGE_STRICT ?= 0
+# build/coverage/summary.txt. The report fails when a figure misses its
+# target, and when a data file is missing or cannot be read. The targets are
+# 90% of lines and of branches and every cover point of the test plan, whose
+# covergroups are those of dv/tb/pf_tb_cover.sv. They are the requirement's,
+# so a command line cannot lower them.
+override PF_COVERAGE_TARGET        := 90
+override PF_COVERAGE_POINTS_TARGET := 100
 .PHONY: coverage-report
 
 coverage:
@@ -265,9 +319,8 @@ coverage:
 coverage-report:
 	@test "$(COVERAGE)" = 1 || { echo "ERROR: coverage needs COVERAGE=1"; exit 1; }
 	@$(PYTHON) scripts/coverage.py --build $(BUILD_DIR) --out $(BUILD_DIR)/coverage \
-	  --target $(PF_COVERAGE_TARGET) $(filter $(PF_TESTS_DEFINED),$(TESTS))
-	@[ "$(PF_COVERAGE_STRICT)" != 1 ] || ! grep -q 'not met' $(BUILD_DIR)/coverage/summary.txt \
-	  || { echo "ERROR: coverage is below $(PF_COVERAGE_TARGET)%"; exit 1; }
+	  --target $(PF_COVERAGE_TARGET) --points-target $(PF_COVERAGE_POINTS_TARGET) --plan dv/tb/pf_tb_cover.sv \
+	  $(filter $(PF_TESTS_DEFINED),$(TESTS))
 
 # ELABORATION
 # elab-<build>, synthesis lint of each shipped build, and the simulator and

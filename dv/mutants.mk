@@ -20,6 +20,19 @@ MUTANT_IDS := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row))))
 # serves every file that the fault does not change.
 pf_mutant_model = build/$(PF_TEST_BUILD_$(1))/obj
 
+# A row counts as killed when its test exits with an error and its log holds a
+# failure line (PF_ERROR_REGEX). A failed run without one, such as a crash or
+# a log that could not be written, is reported as such and fails the target.
+#
+# A row keeps its result, build.log and run.log. Its copy of the RTL goes once
+# the model is built, the model's sources and objects once it is linked, and
+# the program once it has run, so that the rows running at once are all that
+# the disk holds. A row whose build or run ran out of disk space is reported
+# as such, never as killed. MUTANT_KEEP=1 keeps every file for debugging.
+MUTANT_KEEP ?= 0
+MUTANT_NO_SPACE := No space left on device
+pf_mutant_prune = $(if $(filter 1,$(MUTANT_KEEP)),true,$(1))
+
 # ID, TEST
 define pf_mutant
 .PHONY: mutant-$(1)
@@ -32,13 +45,18 @@ mutant-$(1): $(PF_TEST_PREREQ_$(2)) | $(BUILD_DIR)/$(PF_TEST_BUILD_$(2))/obj/V$(
 	if (cd $$$$dir && mkdir -p $(call pf_mutant_model,$(2)) && $(VERILATOR) $$(subst $(BUILD_DIR)/$(PF_TEST_BUILD_$(2))/obj,$(call pf_mutant_model,$(2)),$$(PF_TEST_VFLAGS_$(2))) \
 	      && $(MAKE) --no-print-directory -C $(call pf_mutant_model,$(2)) -f V$(PF_TEST_TOP_$(2)).mk $$(call pf_cxx_make_flags,$(PF_TEST_BUILD_$(2)))) \
 	    > $$$$dir/build.log 2>&1; then \
-	  status=0; timeout $(MUTANT_TIMEOUT) $$$$model $$(PF_RUN_FLAGS) +verilator+coverage+file+$$$$dir/coverage.dat \
+	  $$(call pf_mutant_prune,rm -rf $$$$dir/rtl $$$$dir/dv; $$(call pf_prune_model,$$$$dir/$(call pf_mutant_model,$(2)),V$(PF_TEST_TOP_$(2)))); \
+	  status=0; timeout $(MUTANT_TIMEOUT) $$$$model $$(PF_RUN_FLAGS) +verilator+coverage+file+/dev/null \
 	    $(PF_TEST_ARGS_$(2)) > $$$$dir/run.log 2>&1 || status=$$$$?; \
 	  if [ $$$$status -eq 0 ] && grep -qE '$(PF_PASS_REGEX)' $$$$dir/run.log; then result=survived; \
 	  elif [ $$$$status -eq 124 ]; then result=timeout; \
-	  else result=killed; fi; \
+	  elif grep -qE '$$(PF_ERROR_REGEX)' $$$$dir/run.log; then result=killed; \
+	  else result=no-failure-line; fi; \
 	fi; \
-	echo $$$$result > $$$$dir/result; echo "[mutant] $(1) $(2): $$$$result"
+	! grep -qsF '$(MUTANT_NO_SPACE)' $$$$dir/build.log $$$$dir/run.log || result=no-space; \
+	$$(call pf_mutant_prune,rm -rf $$$$dir/rtl $$$$dir/dv $$$$dir/build); \
+	echo $$$$result > $$$$dir/result || { echo "[mutant] $(1) $(2): ERROR, $$$$dir/result cannot be written"; exit 1; }; \
+	echo "[mutant] $(1) $(2): $$$$result$$$$([ $$$$result != no-space ] || echo ', $(MUTANT_NO_SPACE)')"
 endef
 
 $(foreach row,$(MUTANT_ROWS),$(eval $(call pf_mutant,$(firstword $(subst :, ,$(row))),$(lastword $(subst :, ,$(row))))))

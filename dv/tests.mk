@@ -1,7 +1,8 @@
 # Tests run by "make test". Declare each one with
 #   $(eval $(call pf_verilator_test,NAME,TOP,FILE_LISTS,SOURCES,PLUSARGS[,VERILATOR_FLAGS[,PREREQUISITES]]))
-# and add NAME to TESTS. KNOWN_FAIL lists tests that run but do not fail the
-# target, and SIM_TESTS the tests that also run on the simulator.
+# and add NAME to TESTS. KNOWN_FAIL lists the known failures, each with the
+# line it fails on in KNOWN_FAIL_MESSAGE_NAME (KNOWN FAILURES in the Makefile),
+# and SIM_TESTS the tests that also run on the simulator.
 
 TESTS      :=
 KNOWN_FAIL :=
@@ -158,13 +159,11 @@ $(eval $(call pf_tb_test,format_reconfig_28,format_reconfig_28,rtl/pf_build_defa
 TESTS += format_reconfig_28
 # Known failure, listed with its figures in the README: DP-16-QAM relocks but keeps bit errors.
 KNOWN_FAIL += format_reconfig_28
+KNOWN_FAIL_MESSAGE_format_reconfig_28 := format_reconfig_28 failed: '{"bit errors after relock"}
 
 # CONTEXT HELD IN CMA
 $(eval $(call pf_tb_test,cma_hold,cma_hold,rtl/pf_build_default.f))
 TESTS += cma_hold
-# Known failure, listed in the README: a tie of the phase search on a window of DP-8-QAM inner
-# points turns into a half-turn slip on context 3.
-KNOWN_FAIL += cma_hold
 
 # ADAPTATION MODE PER UPDATE PERIOD
 # adapt_resume sets adapt_en on a context that ran 12 periods without it, and mode_commit lowers

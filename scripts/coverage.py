@@ -11,12 +11,30 @@ from pathlib import Path
 EXCLUDED = {}
 
 
+class DataError(Exception):
+    pass
+
+
 def points(path):
-    for line in path.read_text(errors="replace").splitlines():
+    text = path.read_text(errors="replace")
+    found = 0
+    for number, line in enumerate(text.splitlines(), 1):
         match = re.match(r"C '(.*)' (\d+)$", line)
-        if match:
-            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
-            yield fields, int(match.group(2))
+        if not match:
+            if line.strip() and not line.startswith("#"):
+                raise DataError(f"{path} line {number} is not a coverage point: {line[:80]!r}")
+            continue
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
+        if "t" not in fields:
+            raise DataError(f"{path} line {number} has no point type")
+        found += 1
+        yield fields, int(match.group(2))
+    if not found:
+        raise DataError(f"{path} holds no coverage point")
+
+
+def planned_groups(path):
+    return sorted(set(re.findall(r"^\s*covergroup\s+(\w+)", path.read_text(), re.MULTILINE)))
 
 
 def line_numbers(fields):
@@ -34,11 +52,24 @@ def main():
     parser = argparse.ArgumentParser(description="Line, branch and cover point figures of the RTL.")
     parser.add_argument("--build", default="build")
     parser.add_argument("--out", default="build/coverage")
-    parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--target", type=float, default=90.0, help="percent of lines and of branches")
+    parser.add_argument("--points-target", type=float, default=100.0, help="percent of cover points")
+    parser.add_argument("--plan", help="source of the test plan's covergroups, each of which must have data")
     parser.add_argument("--prefix", default="rtl/")
     parser.add_argument("tests", nargs="+")
     args = parser.parse_args()
+    try:
+        return report(args)
+    except DataError as error:
+        print(f"ERROR: coverage: {error}")
+        return 1
+    except OSError as error:
+        where = f": {error.filename}" if error.filename else ""
+        print(f"ERROR: coverage: {error.strerror or error}{where}")
+        return 1
 
+
+def report(args):
     # DATA OF EVERY TEST
     # A test that failed or did not build has no data, and is left out.
     missing, failed = [], []
@@ -77,18 +108,31 @@ def main():
         print(f"ERROR: the coverage data holds no line or branch point under {args.prefix}")
         return 1
 
+    # A covergroup of the plan without data counts as missed.
+    absent = []
+    if args.plan:
+        planned = planned_groups(Path(args.plan))
+        if not planned:
+            raise DataError(f"{args.plan} declares no covergroup")
+        measured = {group for group, _ in covers}
+        absent = [group for group in planned if group not in measured]
+
     # FIGURES
     line_hit, branch_hit = sum(lines.values()), sum(branches.values())
-    cover_hit = sum(covers.values())
-    met = all(100.0 * hit >= args.target * total for hit, total in
-              ((line_hit, len(lines)), (branch_hit, len(branches)), (cover_hit, len(covers))) if total)
-    summary = [
-        f"lines: {line_hit} of {len(lines)} ({percent(line_hit, len(lines))})",
-        f"branches: {branch_hit} of {len(branches)} ({percent(branch_hit, len(branches))})",
-        f"cover points: {cover_hit} of {len(covers)} ({percent(cover_hit, len(covers))})",
-        f"target: {args.target:g}% of lines, branches and cover points, {'met' if met else 'not met'}",
+    cover_hit, cover_total = sum(covers.values()), len(covers) + len(absent)
+    figures = [("lines", line_hit, len(lines), args.target),
+               ("branches", branch_hit, len(branches), args.target),
+               ("cover points", cover_hit, cover_total, args.points_target)]
+    missed = [f"{name} {percent(hit, total)} of {target:g}%" for name, hit, total, target in figures
+              if 100.0 * hit < target * total]
+    goal = f"{args.target:g}% of lines and branches, {args.points_target:g}% of cover points"
+    summary = [f"{name}: {hit} of {total} ({percent(hit, total)})" for name, hit, total, _ in figures]
+    summary += [
+        f"target: met, {goal}" if not missed else f"target: not met, {', '.join(missed)} (target {goal})",
         f"tests: {len(args.tests) - len(failed)} of {len(args.tests)}" + (f", without {' '.join(failed)}" if failed else ""),
     ]
+    if absent:
+        summary.append(f"covergroups without data: {' '.join(absent)}")
 
     # PER FILE
     files = sorted({name for name, _ in lines} | {key[0] for key in branches})
@@ -101,6 +145,7 @@ def main():
             cells.append(f"{sum(hits):>6} of {len(hits):<5} {percent(sum(hits), len(hits)):>6}")
         table.append(f"{name:32} {cells[0]} {cells[1]}")
     unhit = [f"{where} {label}" for (where, label), hit in sorted(covers.items()) if not hit]
+    unhit += [f"{group} (no data)" for group in absent]
     holes = [f"{name}:{line} {label}" for (name, line, _, label), hit in
              sorted(branches.items(), key=lambda item: (item[0][0], int(item[0][1] or 0))) if not hit]
 
@@ -111,7 +156,9 @@ def main():
     (out / "holes.txt").write_text("\n".join(["cover points never hit:"] + unhit + ["", "branches never taken:"] + holes) + "\n")
     excluded = [f"excluded: {pattern} ({reason})" for pattern, reason in EXCLUDED.items()]
     print("\n".join(summary + excluded + [f"details: {out}/files.txt, {out}/holes.txt"]))
-    return 0
+    if missed:
+        print(f"ERROR: coverage is below its target, {', '.join(missed)}")
+    return 1 if missed else 0
 
 
 if __name__ == "__main__":

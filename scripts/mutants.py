@@ -4,6 +4,7 @@ import argparse
 import csv
 import hashlib
 import io
+import os
 import re
 import shutil
 import subprocess
@@ -427,16 +428,19 @@ def apply(args):
     row = find_row(args.id)
     work = Path(args.dir).resolve()
     shutil.rmtree(work, ignore_errors=True)
-    shutil.copytree(ROOT / "rtl", work / "rtl")
-    (work / "dv").symlink_to(ROOT / "dv")
+    work.mkdir(parents=True)
 
-    target = work / "rtl" / f"{row['Unit']}.sv"
-    lines = target.read_text().splitlines(keepends=True) if target.exists() else []
+    source = ROOT / "rtl" / f"{row['Unit']}.sv"
+    lines = source.read_text().splitlines(keepends=True) if source.exists() else []
     hits = [n for n, line in enumerate(lines) if code_part(line).strip() == row["Old"]]
     if not hits:
         (work / "result").write_text("line-gone\n")
-        print(f"{row['ID']}: line gone, rtl/{target.name} no longer holds: {row['Old']}")
+        print(f"{row['ID']}: line gone, rtl/{source.name} no longer holds: {row['Old']}")
         return 0
+
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+    (work / "dv").symlink_to(ROOT / "dv")
+    target = work / "rtl" / source.name
     number = min(hits, key=lambda n: abs(n + 1 - int(row["Line"])))
     line = lines[number]
     indent = line[:len(line) - len(line.lstrip())]
@@ -448,7 +452,8 @@ def apply(args):
 
 def report(args):
     rows = {row["ID"]: row for row in read_table()[0]}
-    counts = dict.fromkeys(["killed", "waived", "survived", "line gone", "not built", "timed out", "no result"], 0)
+    counts = dict.fromkeys(["killed", "waived", "survived", "line gone", "not built", "timed out",
+                            "no failure line", "no disk space", "no result"], 0)
     for ident in args.ids:
         row = rows[ident]
         result_file = Path(args.build) / ident / "result"
@@ -468,6 +473,10 @@ def report(args):
             kind, note = "not built", f", see {result_file.parent}/build.log"
         elif result == "timeout":
             kind, note = "timed out", f", see {result_file.parent}/run.log"
+        elif result == "no-failure-line":
+            kind, note = "no failure line", f", the test failed without one, see {result_file.parent}/run.log"
+        elif result == "no-space":
+            kind, note = "no disk space", f", see {result_file.parent}/build.log and run.log"
         else:
             kind = "no result"
         counts[kind] += 1
@@ -499,7 +508,21 @@ def main():
     command.add_argument("ids", nargs="*")
     args = parser.parse_args()
     actions = {"draw": draw, "remove": remove, "rows": list_rows, "apply": apply, "report": report}
-    sys.exit(actions[args.command](args))
+    try:
+        status = actions[args.command](args)
+        sys.stdout.flush()
+    except OSError as error:
+        # Output that can no longer be written is dropped, so that the exit
+        # status and this line are what the caller sees.
+        os.dup2(os.open(os.devnull, os.O_WRONLY), sys.stdout.fileno())
+        if isinstance(error, shutil.Error) and error.args and isinstance(error.args[0], list):
+            copies = error.args[0]
+            reason = f"{len(copies)} files not copied, the first: {copies[0][2]}"
+        else:
+            reason = f"{error.strerror or error}" + (f": {error.filename}" if error.filename else "")
+        print(f"ERROR: mutants.py {args.command}: {reason}", file=sys.stderr)
+        status = 1
+    sys.exit(status)
 
 
 if __name__ == "__main__":
