@@ -253,3 +253,15 @@ channel-ranges-engine:
 	  printf '%s %s lock at %s, %s\n' $$r $$verdict $$lock "$${errors:-no count}"; \
 	done | tee $(BUILD_DIR)/channel-ranges-engine.txt; \
 	! grep -q ' FAIL ' $(BUILD_DIR)/channel-ranges-engine.txt
+
+# DP-8-QAM INNER-POINT RUNS
+# One DP-8-QAM context at L = 20 ADC units on a clean channel (30 dB, 10 ps DGD, carrier phase
+# 0.7 rad). From symbol 9000 on, every fifth frame carries 32 inner points on both polarizations
+# after its pilots. The test runs the file at one, three and eight groups and fails on any bit error
+# after acquisition.
+PF_INNER_RUNS_PERIOD := 83
+$(eval $(call pf_tb_vectors,dp8qam_inner_runs,--syms-per-block 8 --blocks 2000 --format 8qam --level-adc 20 \
+  --snr-db 30 --dgd-ps 10 --carrier-phase 0.7 --pilot-period $(PF_INNER_RUNS_PERIOD) --inner-runs 9000 5 32 --seed 1))
+$(eval $(call pf_tb_test,dp8qam_inner_runs,dp8qam_inner_runs,rtl/pf_build_min.f,\
+  $(call PF_TB_VECTORS,dp8qam_inner_runs) +period=$(PF_INNER_RUNS_PERIOD),$(call PF_TB_VECTOR_FILE,dp8qam_inner_runs)))
+TESTS += dp8qam_inner_runs

@@ -12,6 +12,7 @@ BITS_PER_SYMBOL = {"bpsk": 1, "qpsk": 2, "8qam": 3, "16qam": 4}
 LEVEL = {"bpsk": 1.0, "qpsk": 1 / np.sqrt(2), "8qam": 1 / np.sqrt(6), "16qam": 1 / np.sqrt(10)}
 CORNER = {"bpsk": 1 + 0j, "qpsk": 1 + 1j, "8qam": 3 + 1j, "16qam": 3 + 3j}
 PAIR_LEVEL = np.array([1, 3, -1, -3])  # indexed by 2*b0 + b1
+MAGNITUDE_BITS = {"bpsk": (), "qpsk": (), "8qam": (1,), "16qam": (1, 3)}  # set on the outer levels
 
 SPS = 2
 SATURATE_AMPLITUDE = 80.0
@@ -51,6 +52,19 @@ def pilot_positions(count, period, offset):
     if period == 0:
         return np.full(count, -1)
     return np.where(index >= offset, (index - offset) % period, -1)
+
+
+def inner_run_symbols(position, runs):
+    """Data symbols forced to the inner levels: LENGTH symbols after the pilots of every
+    PERIOD-th frame that starts at or after START."""
+    inner = np.zeros(position.size, bool)
+    if runs is None:
+        return inner
+    start, period, length = runs
+    first = np.flatnonzero((position == 0) & (np.arange(position.size) >= start))
+    for frame_start in first[::period]:
+        inner[frame_start + 2:frame_start + 2 + length] = True
+    return inner
 
 
 def rrc_taps(rolloff, span):
@@ -108,6 +122,7 @@ def generate(args):
     position = pilot_positions(count, args.pilot_period, args.pilot_offset)
     pilot = (position == 0) | (position == 1)
     bits[:, pilot] = 0
+    inner = inner_run_symbols(position, getattr(args, "inner_runs", None))
     after = np.arange(count) >= (count if change is None else change[0])
     symbols = np.empty((2, count), complex)
     corner = np.empty(count, complex)
@@ -116,6 +131,8 @@ def generate(args):
     for part_format, part in zip(formats, [~after, after]):
         unused = k - BITS_PER_SYMBOL[part_format]
         bits[:, part, :unused] = 0
+        for column in MAGNITUDE_BITS[part_format]:
+            bits[:, part & inner, unused + column] = 0
         symbols[:, part] = map_bits(bits[:, part, unused:], part_format)
         corner[part] = LEVEL[part_format] * CORNER[part_format]
     symbols[0, pilot] = corner[pilot]
@@ -158,7 +175,7 @@ def generate(args):
         field = np.stack([j00 * field[0] + j01 * field[1], j10 * field[0] + j11 * field[1]])
 
     # CARRIER
-    phase = 2 * np.pi * args.freq_offset_hz * n / fs
+    phase = 2 * np.pi * args.freq_offset_hz * n / fs + getattr(args, "carrier_phase", 0.0)
     if args.linewidth_hz > 0:
         walk = np.cumsum(rng_phase.standard_normal(n.size)) * np.sqrt(2 * np.pi * args.linewidth_hz / fs)
         phase = phase + walk - walk[origin]
@@ -317,6 +334,12 @@ def parse(argv=None):
                    "refers to --format")
     p.add_argument("--level-adc-after", type=float,
                    help="with --format-change, the receiver gain steps at SYMBOL to this level L of FORMAT")
+    # Left out of the namespace unless given, so that older vector files and their meta.json stay the same.
+    p.add_argument("--inner-runs", type=int, nargs=3, metavar=("START", "PERIOD", "LENGTH"), default=argparse.SUPPRESS,
+                   help="in every PERIOD-th frame from the first that starts at or after symbol START, the LENGTH "
+                   "data symbols after the pilots take the inner levels (x and y of -L or +L) on both polarizations")
+    p.add_argument("--carrier-phase", type=float, default=argparse.SUPPRESS,
+                   help="fixed carrier phase in radians at symbol 0, added to the frequency offset and phase noise")
     args = check_arguments(p, p.parse_args(argv))
     if args.format_change is not None:
         symbol, fmt = args.format_change
@@ -327,6 +350,12 @@ def parse(argv=None):
         args.format_change = (int(symbol), fmt)
     elif args.level_adc_after is not None:
         p.error("--level-adc-after needs --format-change")
+    if hasattr(args, "inner_runs"):
+        start, period, length = args.inner_runs
+        if not args.pilot_period:
+            p.error("--inner-runs needs --pilot-period")
+        if start < 0 or period < 1 or not 1 <= length <= args.pilot_period - 2:
+            p.error("--inner-runs takes START >= 0, PERIOD >= 1 and LENGTH within 1..pilot_period-2")
     return args
 
 

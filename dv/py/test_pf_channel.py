@@ -1,4 +1,6 @@
 #!/usr/bin/env python3
+import contextlib
+import io
 import os
 import sys
 import tempfile
@@ -99,6 +101,47 @@ for p in range(2):
 check("TDATA sample placement", fields_match)
 adc_i, adc_q = channel.unpack_blocks(lines, 8)
 check("TDATA round trip", np.array_equal(adc_i, capture.adc_i) and np.array_equal(adc_q, capture.adc_q))
+
+# INNER-POINT RUNS
+base = ["--format", "8qam", "--blocks", "64", "--syms-per-block", "8", "--pilot-period", "40", "--seed", "9"]
+plain = channel.generate(channel.parse(base))
+capture = channel.generate(channel.parse(base + ["--inner-runs", "100", "3", "20"]))
+starts = [m for m in range(capture.pilot.size) if capture.position[m] == 0 and m >= 100][::3]
+forced = np.zeros(capture.pilot.size, bool)
+for start in starts:
+    forced[start + 2:start + 22] = True
+levels = np.abs(capture.symbols.real) / channel.LEVEL["8qam"]
+check("inner runs take the inner levels", np.allclose(levels[:, forced], 1) and not capture.bits[:, forced, 1].any())
+check("inner runs start after the pilots", starts[0] == 120 and not capture.pilot[forced].any()
+      and capture.pilot[np.array(starts) + 1].all())
+check("inner runs leave the other bits", np.array_equal(capture.bits[:, ~forced], plain.bits[:, ~forced])
+      and np.array_equal(capture.bits[..., [0, 2]], plain.bits[..., [0, 2]]))
+data = ~capture.pilot
+check("inner runs decide at symbol centres",
+      np.array_equal(channel.decide_bits(centres(capture), "8qam")[:, data], capture.bits[:, data]))
+check("outer points outside the runs", (levels[:, ~forced & ~capture.pilot] > 2).any())
+capture = channel.generate(channel.parse(["--format", "16qam", "--blocks", "16", "--pilot-period", "64",
+                                          "--inner-runs", "0", "1", "62", "--seed", "9"]))
+data = ~capture.pilot & (capture.position >= 0)
+check("16qam inner runs on both axes", np.allclose(np.abs(capture.symbols[:, data].real), channel.LEVEL["16qam"])
+      and np.allclose(np.abs(capture.symbols[:, data].imag), channel.LEVEL["16qam"]))
+for wrong in (["--inner-runs", "0", "5", "32"], ["--pilot-period", "40", "--inner-runs", "0", "5", "39"],
+              ["--pilot-period", "40", "--inner-runs", "0", "0", "8"]):
+    try:
+        with contextlib.redirect_stderr(io.StringIO()):
+            channel.parse(wrong)
+        refused = False
+    except SystemExit:
+        refused = True
+    check(f"refuses {' '.join(wrong)}", refused)
+
+# CARRIER PHASE
+base = ["--format", "8qam", "--blocks", "16", "--snr-db", "300", "--seed", "10"]
+plain = channel.generate(channel.parse(base))
+turned = channel.generate(channel.parse(base + ["--carrier-phase", "0.7"]))
+check("carrier phase turns the capture", np.allclose(turned.rx / turned.scale, np.exp(0.7j) * plain.rx / plain.scale))
+check("options absent by default", "inner_runs" not in plain.meta["parameters"]
+      and "carrier_phase" not in plain.meta["parameters"])
 
 # FILES
 with tempfile.TemporaryDirectory() as folder:

@@ -199,3 +199,4 @@ end
 `include "pf_test_adapt_en_groups.svh"
 `include "pf_test_restart_freq.svh"
 `include "pf_test_slips_groups.svh"
+`include "pf_test_dp8qam_inner.svh"
