@@ -507,10 +507,14 @@ stages count cycles from the unit's input, and ``LAT_BPS`` is 16.
      - per-context window tail, window sums
    * - ``pf_bps_argmin``, one per polarization and sub-block
      - 6 to 9
-     - best test phase
+     - best test phase, and whether its partner a quarter turn away comes
+       within the tie margin
    * - ``pf_bps_unwrap``
      - 9 to 11
-     - steps between best test phases, per-context unwrap, phase index
+     - steps from the unwrapped phase to each best test phase, or for an
+       ambiguous DP-8-QAM window to the nearer of it and its partner, with
+       the in-block steps precomputed for both landings of the first
+       sub-block, per-context unwrap, phase index
    * - ``pf_bps_theta``
      - 0 to 15
      - lane phase line, phase of the adapted symbols and its delay
@@ -644,7 +648,10 @@ indexed by context are ``[CONTEXTS-1:0]``.
   cycle is not counted before the next
 - ``head_seq_o[c]`` sequence number of the head block of ``c``
 - ``pop_i``, ``pop_ctx_i`` remove the head block (only when the level is not
-  zero), data follows
+  zero), data follows. The full test takes the pop and a flush of the same
+  cycle into account, so a full FIFO whose head leaves accepts a beat. The
+  beat is then written to the address read in that cycle, and the RAM returns
+  the old word.
 - ``pop_data_o`` (``in_block_t``) the popped block, ``LAT_INGRESS`` cycles
   after ``pop_i``
 - ``drop_count_o[c]`` (3 bits) beats dropped or flushed this cycle
@@ -732,7 +739,10 @@ locked) at ``AT_DEMAP``, which equals ``AT_RECORD``; ``locked_o[c]``,
 
 ``pf_regs``:
 
-- the APB ports and ``irq_o`` of the top
+- the APB ports and ``irq_o`` of the top. ``irq_o`` is a flop, one cycle
+  behind ``IRQ_PENDING``. The read and error flags of an access are held
+  while its access phase waits for ``pready_o``, so an access held across the
+  global reset completes after it.
 - ``req_o[c]``, ``commit_ack_i[c]``, ``reset_ack_i[c]``
 - ``active_cfg_i[c]``, ``live_i[c]`` (``pf_ctx_live_t``)
 - ``event_i[c]`` (``pf_ctx_event_t``), ``bad_tdest_i``

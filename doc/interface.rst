@@ -85,7 +85,9 @@ same cycle.
    * - ``rst_ni``
      - in
      - 1
-     - asynchronous reset, active low, released through a synchronizer
+     - asynchronous reset, active low, released through a two-flop
+       synchronizer, so the synchronized reset ends at the second rising edge
+       of ``clk_i`` after ``rst_ni`` rises
    * - ``s_axis_tvalid_i``
      - in
      - 1
@@ -183,16 +185,22 @@ Arrival contract
 ~~~~~~~~~~~~~~~~
 
 A context holding ``k`` slots may receive at most ``ceil(k*n/32) + 1`` beats in
-any ``n`` consecutive cycles. A window that spans the round start at which
-the share changes counts with the smaller share. Under this contract the
-four-block FIFO never overflows, because the calendar serves every held
-group once in every eight cycles.
+any ``n`` consecutive cycles. Under this contract the four-block FIFO never
+overflows, because the calendar serves every held group once in every eight
+cycles.
+
+When the share changes, each cycle counts with the smaller of the slot
+counts of its own round and of the round before, or with its own round's
+count when the context held no groups in the round before. A window whose
+cycles count ``K`` slots in all may receive at most ``ceil(K/32) + 1`` beats.
+The share applied at a round start already decides the beats of that cycle.
 
 Calendar
 --------
 
 A round is 32 cycles and every cycle of it is a slot. The slot index is the
-cycle count since reset release modulo 32. The slots form eight groups: group
+cycle count since reset release modulo 32, so the first cycle after the
+synchronized reset is slot 0. The slots form eight groups: group
 ``g`` holds slots ``g``, ``g+8``, ``g+16`` and ``g+24``. A context's share is a
 number of groups (0 to 8), so it holds ``k = 4*groups`` slots and is served up
 to ``k*P/32`` symbols per clock. At most eight contexts hold slots at once.
@@ -838,7 +846,7 @@ above assume. The CMA radius is ``E|a|^4 / E|a|^2`` in the units of ``m``.
 The steps are for an input whose constellation level ``L`` is 32 ADC units
 (RMS per real component of 22.6, 32, 55.4 and 71.6 for the four formats) and
 for ``upd_log2`` = 4, which is legal at every share. Every format also takes
-``cma_periods`` = 64, ``foe_alpha`` = 10 and ``foe_en`` set, with ``rde``
+``cma_periods`` = 64, ``foe_alpha`` = 10 (8 out of reset) and ``foe_en`` set, with ``rde``
 set or clear (clear for DP-BPSK).
 
 .. list-table::
@@ -982,9 +990,10 @@ A commit to zero groups drains the context. Its FIFO is flushed (counted as
 drops) and no block is issued, but its groups stay reserved, and so do the
 egress cycles they own, until no block of the context is in flight and its
 egress queue is empty at the start of a slot 23. They are released at the
-round start that follows. A context that holds no groups does not drain. A
-draining context may commit a share again and then takes back its reserved
-groups as if it held them. If its drain ends in the round of that
+round start that follows. A context without held or reserved groups does
+not drain, and a draining context that commits zero groups again goes on
+draining. A draining context may commit a share again and then takes back
+its reserved groups as if it held them. If its drain ends in the round of that
 commit, the groups are released first and the commit takes the
 lowest-numbered free groups. ``LIVE.draining`` shows the state. A commit of another context
 cannot take reserved groups.
@@ -996,13 +1005,15 @@ reset drops). Other contexts are not affected. A commit and a soft reset
 applied together act as one restarting commit that also flushes.
 
 A flush empties the FIFO in the round-start cycle that applies it, and a beat
-that arrives in that cycle is judged on the empty FIFO. After a soft reset it
-is accepted as the first beat of the new generation, and a context that
-starts draining drops it.
+that arrives in that cycle is judged on the empty FIFO. It is accepted when
+the context holds groups from that round start on, as the first beat of the
+new generation, and dropped otherwise. The flushed context issues nothing in
+that cycle, so a slot 0 that it owns counts an underrun.
 
 A block is dropped at egress as a reset drop exactly when it was issued
 before a soft reset of its context that has since been applied. A block
-issued in slot 31 of the round that applies the reset was issued before it.
+issued in slot 31 just before the round start that applies the reset was
+issued before it.
 The rule holds for any number of restarting commits and soft resets,
 with the 4-bit generation wrapping, so a commit never drops a block at
 egress, whether in flight or queued. The reset reaches the egress queues in
@@ -1014,8 +1025,8 @@ and leaves every context without groups. While the synchronized reset is
 asserted ``s_axis_tready_o``, ``m_axis_tvalid_o`` and ``pready_o`` are low.
 The first cycle after it ends already accepts a beat and an APB access. An
 access phase held while the synchronized reset is asserted waits and
-completes in the first cycle after it, with the read data or the error of
-that cycle. There is one clock domain, so there is no partial reset.
+completes in the first cycle after it, with the read data, the write or the
+error of that cycle. There is one clock domain, so there is no partial reset.
 
 Registers
 ---------
@@ -1115,8 +1126,8 @@ copy with the same layout.
      - CFG0
      - RW
      - 0x10000001
-     - [1:0] format, [7:4] groups, [16:8] pilot_period, [20] llr_width4,
-       [31:24] llr_scale
+     - [1:0] format (0 DP-BPSK, 1 DP-QPSK, 2 DP-8-QAM, 3 DP-16-QAM),
+       [7:4] groups, [16:8] pilot_period, [20] llr_width4, [31:24] llr_scale
    * - 0x04
      - CFG1
      - RW
@@ -1156,8 +1167,8 @@ copy with the same layout.
      - RO
      - 0
      - [0] draining, [1] locked, [2] swapped, [3] the mode of the context's last processed block was past CMA (decision- or radius-directed, whatever adapt_en),
-       [15:8] epoch, [19:16] generation, [30:24] update delay ``D``, 0
-       while the context holds no groups or drains
+       [15:8] epoch, [19:16] generation, [30:24] update delay ``D`` (0 while
+       the context holds no groups or drains)
    * - 0x20 to 0x2C
      - ACT_CFG0 to ACT_CFG3
      - RO
@@ -1201,7 +1212,8 @@ copy with the same layout.
 
 The 16-bit counters saturate at 0xFFFF. An RC register is cleared by any
 write to it. ``IRQ_PENDING`` is the OR of the STATUS bits under their masks,
-and ``irq_o`` follows it one cycle later.
+and ``irq_o`` in cycle ``t + 1`` is high exactly when ``IRQ_PENDING`` is
+not zero in cycle ``t``.
 
 A read returns the register as it stands in the access phase that completes
 it. A counter or flag takes its event at the end of cycle ``t + d``, so a
@@ -1268,7 +1280,7 @@ Concurrent requests
    * - Counter increment and read in one cycle
      - The read returns the value before the increment.
    * - Counter increment and clear in one cycle
-     - The counter becomes 1, so no event is lost.
+     - The counter becomes the increment of that cycle, so no event is lost.
    * - Soft reset with blocks of the context in flight
      - Blocks issued before it are dropped at egress and counted, queued or
        not.
