@@ -32,9 +32,10 @@ define pf_tb_test
 $(eval $(call pf_verilator_test,$(1),pf_tb,$(3) $(PF_TB_LIST),$(PF_TB_MODEL),+test=$(2) +name=$(1) $(4),,$(5),tb_$(basename $(notdir $(3)))))
 endef
 
-# NAME, CHANNEL_OPTIONS: writes build/NAME/channel.blocks.hex and .bits.hex
+# NAME, CHANNEL_OPTIONS: writes build/NAME/channel.blocks.hex and .bits.hex, again whenever the
+# generator or the options in this file change
 define pf_tb_vectors
-$(BUILD_DIR)/$(1)/channel.blocks.hex: dv/py/pf_channel.py
+$(BUILD_DIR)/$(1)/channel.blocks.hex: dv/py/pf_channel.py dv/tests.mk
 	@mkdir -p $$(@D)
 	$(PF_TB_CHANNEL) $(2) --out $(BUILD_DIR)/$(1)/channel > $(BUILD_DIR)/$(1)/channel.log
 endef
@@ -92,9 +93,10 @@ PF_TB_AMPLITUDE_8qam  := 55.4
 PF_TB_AMPLITUDE_16qam := 71.6
 PF_TB_FORMATS := bpsk qpsk 8qam 16qam
 
-# The second step of every slip file lands on a pilot (6000 is a multiple of 40).
+# Every slip file steps on the second pilot of a frame (3001), on a first pilot (6000) and on a
+# data symbol (8005, position 5 of its frame).
 $(foreach f,$(PF_TB_FORMATS),$(eval $(call pf_tb_vectors,slips_formats/$(f),--syms-per-block 8 --blocks 1200 \
-  --format $(f) --amplitude $(PF_TB_AMPLITUDE_$(f)) --pilot-period 40 --slips 3001 6000)))
+  --format $(f) --amplitude $(PF_TB_AMPLITUDE_$(f)) --pilot-period 40 --slips 3001 6000 8005)))
 $(eval $(call pf_tb_vectors,saturation_16qam,--syms-per-block 8 --blocks 800 --format 16qam --pilot-period 40 --saturate))
 $(eval $(call pf_tb_vectors,bpsk_elliptical,--syms-per-block 8 --blocks 1500 --format bpsk --elliptical \
   --amplitude $(PF_TB_AMPLITUDE_bpsk) --pilot-period 40))

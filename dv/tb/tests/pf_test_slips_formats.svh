@@ -1,6 +1,7 @@
 // SLIPS IN EVERY FORMAT
-// One vector file per format, each with a step on a data symbol and one on a pilot. Every format
-// is checked on its own and the failures are listed at the end, so one format cannot hide another.
+// One vector file per format, each stepping on both pilots of a frame and on a data symbol. Every
+// format is checked on its own and the failures are listed at the end, so one format cannot hide
+// another.
 localparam int SUB_BLOCK = 8;  // symbols per phase search sub-block
 
 // First symbol whose output can depend on a step at symbol m: the FFE reaches LAG symbols back,
@@ -42,7 +43,7 @@ task automatic test_slips_formats();
   string base = vectors;
   string failed[$];
   int period = 40;
-  int slips[$] = '{3001, 6000};
+  int slips[$] = '{3001, 6000, 8005};
   foreach (FORMAT_ORDER[f]) begin
     logic [31:0] value;
     string verdict;

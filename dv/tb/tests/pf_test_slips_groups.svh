@@ -1,13 +1,13 @@
 // SLIPS AT ONE AND EIGHT GROUPS
-// The slip files of DP-QPSK and DP-16-QAM (a step on the second pilot of a frame and one on a
-// first pilot) run on a one-group and an eight-group context, so D is 6 and 48 blocks. The pilot
-// unit corrects a slip from its own state, while the estimator's mask follows the frame copy of
-// the records, D blocks behind.
+// The slip files of DP-QPSK and DP-16-QAM (steps on the second pilot of a frame, on a first pilot
+// and on a data symbol) run on a one-group and an eight-group context, so D is 6 and 48 blocks.
+// The pilot unit corrects a slip from its own state, while the estimator's mask follows the frame
+// copy of the records, D blocks behind.
 task automatic test_slips_groups();
   string base = vectors;
   string failed[$];
   int period = 40;
-  int slips[$] = '{3001, 6000};
+  int slips[$] = '{3001, 6000, 8005};
   int formats[2] = '{FORMAT_QPSK, FORMAT_16QAM};
   int shares[2] = '{1, 8};
   int pass = 0;
