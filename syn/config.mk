@@ -29,6 +29,15 @@ ifeq ($(PF_PIECE),pf_ffe_input)
 export CORE_UTILIZATION ?= 30
 export PLACE_PINS_ARGS  ?= -min_distance 1 -min_distance_in_tracks
 endif
+# Nearly every input of the adaptation's step and delay lines needs a chain
+# of hold buffers, because their clock arrives far later than the hold budget.
+# They take a larger die and a second hold repair after the clock tree, which
+# stops before the cells fill 45% of the core.
+PF_HOLD_HEAVY_PIECES := pf_adapt_step pf_adapt_delay
+ifneq ($(filter $(PF_PIECE),$(PF_HOLD_HEAVY_PIECES)),)
+export CORE_UTILIZATION ?= 30
+export POST_CTS_TCL      = $(PF_SYN_DIR)pf_hold_repair.tcl
+endif
 # The reset synchronizer is two flops, far less than the power grid's pitch
 # of 5.4 um, so it takes a fixed die instead of a utilization.
 ifeq ($(PF_PIECE),pf_reset_sync)
@@ -40,10 +49,10 @@ endif
 export PLACE_DENSITY    ?= 0.60
 export CORE_MARGIN      ?= 2
 
-# The phase search's output registers and descriptor line have more ports
-# than the edge of the die holds at 45% with a pin on every second track,
-# so they take a pin on every track.
-PF_PIN_DENSE_PIECES := pf_bps_feed pf_bps_desc_line
+# The phase search's output registers and the two descriptor lines have more
+# ports than the edge of the die holds at 45% with a pin on every second
+# track, so they take a pin on every track.
+PF_PIN_DENSE_PIECES := pf_bps_feed pf_bps_desc_line pf_ffe_desc_line
 ifneq ($(filter $(PF_PIECE),$(PF_PIN_DENSE_PIECES)),)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif

@@ -1,9 +1,17 @@
 # Times in ps, as in the ASAP7 libraries.
 set clock_period 2353
 set input_max [expr {0.40 * $clock_period}]
-set input_min [expr {0.05 * $clock_period}]
 set output_max [expr {0.40 * $clock_period}]
-set output_min [expr {0.05 * $clock_period}]
+
+# HOLD BUDGET
+# The engine is laid out in pieces, so no hold check sees a path between two
+# of them. Every output must hold its data for hold_budget after the edge, and
+# every input assumes exactly that of its sender, so the two checks compose.
+# Both are taken from the edge at the piece's own clk_i, so once the pieces
+# are joined, skew between their clock pins comes out of their hold slack.
+set hold_budget 60
+set input_min $hold_budget
+set output_min [expr {-$hold_budget}]
 
 # CLOCK
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
