@@ -256,6 +256,14 @@ channel-ranges-engine:
 	done | tee $(BUILD_DIR)/channel-ranges-engine.txt; \
 	! grep -q ' FAIL ' $(BUILD_DIR)/channel-ranges-engine.txt
 
+# APB ACCESS HELD BY THE RESET AND IRQ TIMING
+# apb_read_reset holds a read's access phase across a global reset, irq_registered checks irq_o in
+# every cycle against the masked status of the cycle before, and irq_reset keeps irq_o low through
+# the reset and its first cycle.
+$(foreach t,apb_read_reset irq_registered irq_reset,$(eval $(call pf_tb_test,$(t),$(t),rtl/pf_build_default.f)))
+$(eval $(call pf_tb_test,irq_reset_min,irq_reset,rtl/pf_build_min.f))
+TESTS += apb_read_reset irq_registered irq_reset irq_reset_min
+
 # DP-8-QAM INNER-POINT RUNS
 # One DP-8-QAM context at L = 20 ADC units on a clean channel (30 dB, 10 ps DGD, carrier phase
 # 0.7 rad). From symbol 9000 on, every fifth frame carries 32 inner points on both polarizations
@@ -267,3 +275,23 @@ $(eval $(call pf_tb_vectors,dp8qam_inner_runs,--syms-per-block 8 --blocks 2000 -
 $(eval $(call pf_tb_test,dp8qam_inner_runs,dp8qam_inner_runs,rtl/pf_build_min.f,\
   $(call PF_TB_VECTORS,dp8qam_inner_runs) +period=$(PF_INNER_RUNS_PERIOD),$(call PF_TB_VECTOR_FILE,dp8qam_inner_runs)))
 TESTS += dp8qam_inner_runs
+
+# INGRESS ARRIVAL CONTRACT
+# Beats at exact calendar slots: five adjacent groups at every offset, a beat in the round-start
+# cycle that flushes a full FIFO, and a burst across a share change.
+$(eval $(call pf_tb_test,ingress_five_groups,ingress_five_groups,rtl/pf_build_default.f))
+$(eval $(call pf_tb_test,ingress_five_groups_min,ingress_five_groups,rtl/pf_build_min.f))
+$(eval $(call pf_tb_test,ingress_five_groups_max,ingress_five_groups,rtl/pf_build_max.f))
+$(eval $(call pf_tb_test,flush_cycle_beat,flush_cycle_beat,rtl/pf_build_default.f))
+$(eval $(call pf_tb_test,flush_cycle_beat_min,flush_cycle_beat,rtl/pf_build_min.f))
+$(eval $(call pf_tb_test,contract_share_change,contract_share_change,rtl/pf_build_default.f))
+$(eval $(call pf_tb_test,contract_share_change_min,contract_share_change,rtl/pf_build_min.f))
+TESTS += ingress_five_groups ingress_five_groups_min ingress_five_groups_max flush_cycle_beat \
+  flush_cycle_beat_min contract_share_change contract_share_change_min
+
+# EVENT CYCLES OF THE FLAGS AND COUNTERS
+# Reads in cycles t + d and t + d + 1 of every row of the event-cycle table that the ports can place.
+# The six-context build has TDEST codes above CONTEXTS, so it also runs the bad TDEST row.
+$(eval $(call pf_tb_test,event_cycles,event_cycles,rtl/pf_build_default.f))
+$(eval $(call pf_tb_test,event_cycles_ctx6,event_cycles,dv/tb/pf_build_ctx6.f))
+TESTS += event_cycles event_cycles_ctx6

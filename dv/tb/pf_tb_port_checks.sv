@@ -33,7 +33,7 @@ module pf_tb_port_checks #(
 
   // The first edge after rst_ni falls may still see the old outputs, so the check starts two cycles in.
   in_reset_quiet : assert property (@(posedge clk_i) (!rst_ni && low_cycles >= 2)
-      |-> (!s_axis_tready_o && !m_axis_tvalid_o && !pready_o))
+      |-> (!s_axis_tready_o && !m_axis_tvalid_o && !pready_o && !irq_o))
     else $error("pf_tb: outputs active while rst_ni is low");
 
   tready_high : assert property (@(posedge clk_i) (rst_ni && high_cycles >= RELEASE_CYCLES)
@@ -61,15 +61,20 @@ module pf_tb_port_checks #(
       m_axis_tvalid_o |-> !$isunknown({m_axis_tdata_o, m_axis_tdest_o, m_axis_tuser_o}))
     else $error("pf_tb: X on an egress beat");
 
-  // NO PATH FROM AN INPUT TO AN EGRESS OUTPUT
-  // The testbench changes inputs only between clock edges, so an egress output that changes there
-  // follows an input combinationally.
+  // NO PATH FROM AN INPUT TO AN OUTPUT
+  // The testbench changes inputs only between clock edges, so an output that changes there follows
+  // an input combinationally.
   realtime last_edge = 0;
   always @(posedge clk_i) last_edge = $realtime;
 
   always @(m_axis_tvalid_o, m_axis_tdata_o, m_axis_tdest_o, m_axis_tuser_o) begin
     if (rst_ni && high_cycles >= 1 && $realtime != last_edge)
       $error("pf_tb: an egress output changed between clock edges at %0t", $realtime);
+  end
+
+  always @(prdata_o, pready_o, pslverr_o, irq_o) begin
+    if (rst_ni && high_cycles >= 1 && $realtime != last_edge)
+      $error("pf_tb: an APB output or irq_o changed between clock edges at %0t", $realtime);
   end
 
 endmodule

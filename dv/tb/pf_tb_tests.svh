@@ -200,3 +200,6 @@ end
 `include "pf_test_restart_freq.svh"
 `include "pf_test_slips_groups.svh"
 `include "pf_test_dp8qam_inner.svh"
+`include "pf_test_apb_irq.svh"
+`include "pf_test_ingress_contract.svh"
+`include "pf_test_event_cycles.svh"
