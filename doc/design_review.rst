@@ -693,3 +693,159 @@ pilot.
      - ``channel-ranges-float``, ``channel-ranges``,
        ``format_reconfig_28``
      - 15 of 16 channel ranges (one BER miss) and ``format_reconfig_28`` known failures, README known issues
+
+A fresh reader took the requirements and the changed specification and
+architecture text only, after the RTL of the change was written: fullness
+of the ingress FIFO after the same cycle's issue, the arrival contract
+across a share change, the flush-cycle beat, an APB access held across the
+reset, ``irq_o`` from a flop, the DP-8-QAM tie rule of the phase search and
+the cycles in which the counters and flags take their events. It found G1
+to G15, and worked these cases that hold: every layout of one to eight
+groups at the contract's limit (the FIFO peaks at four), every single grow
+and shrink, a commit to zero with its flush, a restarting commit that does
+not flush, a soft reset of a draining context, the drain's end against the
+sample point, ``irq_o`` against a write-one-to-clear in the event's cycle,
+a global reset with an interrupt pending, the tie rule at a restart and
+with noise near its margin, and the pop-through write of the ingress RAM.
+We checked the per-cycle contract of G1 with a search of our own: 12,000
+random sequences of two to five legal share changes, drains among them,
+with beats sent whenever the contract allowed, found no overflow, where
+counting each cycle with its own round's share overflowed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 7 25 21 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - State
+   * - G1
+     - The contract said that a window spanning the round start of a share
+       change counts with the smaller share. After a grow from one to eight
+       groups every later window reaching back before the change was held
+       to the one-group rate, and with two changes "smaller" had no single
+       meaning. Counting each cycle with its own round's share lets groups
+       {0, 1}, then {0}, then {0, 5, 6, 7} drop a beat within the contract.
+     - high
+     - Each cycle counts with the smaller of the slot counts of its round
+       and of the round before, or with its own round's after a round
+       without groups, and a window of ``K`` slots takes
+       ``ceil(K/32) + 1`` beats.
+     - ``contract_share_change``, ``contract_share_change_min``
+     - passes
+   * - G2
+     - A soft reset applied to a draining context, with a beat in the
+       round-start cycle: the text accepted the beat as the first of the new
+       generation, in a FIFO that no slot serves.
+     - medium
+     - The beat is accepted only when the context holds groups from that
+       round start on, and dropped otherwise.
+     - ``flush_cycle_beat``, ``flush_cycle_beat_min``
+     - passes
+   * - G3
+     - A beat in the round-start cycle of a commit that gives a context its
+       first groups: whether the old or the new share judges it was left
+       open.
+     - medium
+     - The share applied at a round start decides the beats of that cycle.
+     - ``ingress_five_groups`` (beats from the first owned slot on)
+     - passes
+   * - G4
+     - A soft reset of a context that owns slot 0 with a full FIFO: whether
+       its head is issued in the flush cycle, and whether that bubble
+       counts an underrun.
+     - medium
+     - The flushed context issues nothing in that cycle, and a slot 0 that
+       it owns counts an underrun.
+     - ``flush_cycle_beat`` (the restart block is the beat of the flush
+       cycle); the underrun of that slot is not checked
+     - passes
+   * - G5
+     - "A block issued in slot 31 of the round that applies the reset" named
+       a cycle after the reset.
+     - medium
+     - Slot 31 just before the round start that applies the reset.
+     - the reset-drop checker of every top-level test with soft resets
+       (``soft_reset_mid_traffic``); no test aims a block at slot 31
+     - passes
+   * - G6
+     - A counter cleared in a cycle in which it takes several events (a
+       flush of four beats and a dropped beat) was said to become 1.
+     - medium
+     - It becomes the increment of that cycle.
+     - not yet covered
+     - README known issues
+   * - G7
+     - The cycles in which ``CONTROL``, ``ACT_CFG``, ``LIVE`` and the group
+       registers change at a round start are not given, so a read in slot 0
+       or in slots 24 to 31 around a commit has no specified value.
+     - medium
+     - None yet.
+     - not yet covered
+     - README known issues
+   * - G8
+     - A write held across the global reset: whether it is performed. With
+       every output from a flop, the held flags must not be reset flops.
+     - medium
+     - A held access completes after the reset with that cycle's read
+       data, write or error. The decode and the read and error flags have
+       no reset and reload while the access waits.
+     - ``apb_read_reset`` (reads and errors; the held write is not
+       checked)
+     - passes
+   * - G9
+     - The synchronizer's depth and the slot of the first cycle out of
+       reset were not given.
+     - medium
+     - Two flops, and the first cycle after the synchronized reset is slot
+       0.
+     - ``apb_read_reset`` (PREADY rises two cycles after ``rst_ni``),
+       ``event_cycles`` (calendar from ``ROUND``)
+     - passes
+   * - G10
+     - After an ambiguous DP-8-QAM window that takes the partner, the next
+       window's step follows from ``u``, not from the difference of the
+       best phases, so a design that unwraps by those differences goes
+       wrong.
+     - medium
+     - The unwrap precomputes its in-block steps for both landings of the
+       first sub-block, and the plan says so.
+     - ``unit_bps``, ``unit_bps_min``, ``unit_bps_max``,
+       ``pf_model_selftest``, ``dp8qam_inner_runs``
+     - passes
+   * - G11
+     - An ambiguous window follows at most an eighth of a turn per
+       sub-block, half the range of the first rule, so a residual offset
+       above about 1/64 turn per symbol turns such a window to the wrong
+       candidate.
+     - low
+     - None. Listed.
+     - not yet covered
+     - README known issues
+   * - G12
+     - The codes of ``CFG0.format`` were given nowhere.
+     - medium
+     - The register table lists them.
+     - ``format_registers``
+     - passes
+   * - G13
+     - A commit to zero groups by a context that is already draining.
+     - low
+     - It goes on draining.
+     - not yet covered
+     - README known issues
+   * - G14
+     - Wording of the ``irq_o`` cycle and of ``LIVE``'s ``D``.
+     - low
+     - Both reworded.
+     - ``irq_registered``, ``irq_reset``
+     - passes
+   * - G15
+     - ``foe_alpha`` is 8 out of reset and 10 in the recommended settings.
+     - low
+     - The recommended settings name the reset value.
+     - none needed
+     - document only

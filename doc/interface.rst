@@ -1235,7 +1235,8 @@ read sees it from cycle ``t + d + 1`` on:
      - the round start that rejects it
      - 1
    * - transfer, egress overflow, reset drop
-     - the transfer's or the drop's cycle
+     - the transfer's cycle, the cycle in which the finished block meets its
+       full queue, or the drop's cycle
      - 2
    * - lock acquired, lock lost, slip corrected
      - the issue cycle of the block in which it happens

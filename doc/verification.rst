@@ -108,7 +108,8 @@ are bound into every top-level run and into the context store bench.
        level, and ``LIVE`` bit 3 stays clear. The seven others, in four formats
        and three of them with half steps, lock on a residual frequency offset
        with no bit error after lock. One lowers its ``cma_periods`` from 8 to
-       4 in CMA and must read past CMA before block 128
+       4 in CMA and must read past CMA before block 128. Every context is
+       checked and reported before the test fails
    * - ``adapt_resume``
      - a DP-QPSK context sent 2.5 dB below the recommended level runs 12
        update periods with ``adapt_en`` clear, 4 more than its
@@ -138,7 +139,8 @@ are bound into every top-level run and into the context store bench.
        other setting, lock held where pilots are on, no lock where they are
        off, and no bit error after lock on any context with pilots
    * - ``slips_formats``
-     - two 90-degree steps per format, the second on a pilot, none left
+     - three 90-degree steps per format, on the second pilot of a frame
+       (3001), on a first pilot (6000) and on a data symbol (8005), none left
        uncorrected two pilot periods after the step, and ``CNT_SLIP`` equal to
        the model's count. A quarter-turn format raises a slip event for every
        step. A half-turn format raises one wherever its phase search turned
@@ -244,6 +246,38 @@ are bound into every top-level run and into the context store bench.
    * - ``egress_valid_fall``
      - a ready bit low for one cycle in eight, at each phase, beside an
        underrunning context, so that TVALID falls without a transfer
+   * - ``ingress_five_groups``, ``_min``, ``_max``
+     - a context on five adjacent groups, at every offset, gets one beat in
+       each cycle from its last owned slot to its next one, all within the
+       arrival contract; all five are delivered and nothing is dropped
+   * - ``contract_share_change``, ``_min``
+     - bursts at the contract's limit across a grow from four to five groups
+       and a shrink from five to four, each filling the FIFO to the edge, with
+       no drop
+   * - ``flush_cycle_beat``, ``_min``
+     - a beat in the round-start cycle that flushes a full FIFO, by a soft
+       reset (the beat is the restart block) and by a commit to zero groups
+       (the beat is dropped), with the drop counts
+   * - ``apb_read_reset``
+     - reads of ID, CFG1 and IRQ_MASK and unmapped accesses whose access
+       phase is held across the global reset complete after it with the
+       reset values or ``PSLVERR``, and an access whose setup phase is the
+       last reset cycle completes with no wait state
+   * - ``irq_registered``, ``irq_reset``, ``irq_reset_min``
+     - ``irq_o`` checked in every cycle against a monitor of the masked
+       status of the cycle before, with mask writes and clears placed one
+       cycle before, in and after a status event, and low through a global
+       reset with an interrupt pending
+   * - ``event_cycles``, ``event_cycles_ctx6``
+     - each row of the event-cycle table that the ports can place (drop,
+       flush, bad TDEST, underrun, commit reject, transfer, overflow, reset
+       drop, lock acquired), read with its access phase in cycle ``t + d``
+       (old value) and ``t + d + 1`` (new value)
+   * - ``dp8qam_inner_runs``
+     - a DP-8-QAM context on a clean channel whose file sends 32 inner
+       points after the pilots of every fifth frame, at one, three and eight
+       groups, with no bit error from decision-directed mode plus two pilot
+       periods on
 
 The egress tests follow the egress rule, in which the beat of cycle
 ``t`` is selected from the queues and the ready bits of cycle ``t-1``, and
@@ -427,6 +461,14 @@ Among its other reach checks, the bench fails unless every distance, every
 inside the store and an applied record formed with ``adapt_en`` clear are
 reached.
 
+The phase search's best-phase search has a bench of its own at the three
+builds (``unit_bps_argmin``, ``_min``, ``_max``). It runs random, narrow,
+tied, all-equal, margin, zero and full-scale windows, about 24,000 per
+build, against a reference of the rule, and fails unless each kind ran,
+every test phase won, the flag was both set and clear, the margin and one
+beyond it were hit, and ties with the partner, with another phase and
+across a pair occurred.
+
 Formal proofs
 -------------
 
@@ -475,7 +517,9 @@ Every test model is built with Verilator line, branch and user coverage.
 ``build/coverage/summary.txt``. Testbench code is left out of the line and
 branch count (``dv/pf_coverage.vlt``), and no RTL line is excluded. A test
 that fails leaves no data and is named in the summary. The target is 90% of
-lines, branches and cover points.
+lines and of branches and every cover point of the plan, and
+``make coverage-report`` fails when a figure misses it or a data file is
+missing or unreadable.
 
 The cover points of the test plan are covergroups in ``dv/tb/pf_tb_cover.sv``,
 instantiated in the testbench. They are sampled from the ports and from what
@@ -967,8 +1011,11 @@ both cases, and the previous model gave no error on them.
   100 seeds at that context's settings 11 runs slipped with the previous
   loop, 6 with the new one and none with a tie kept at the current phase.
   This is a weakness of the phase search on DP-8-QAM that the loop change
-  exposed, not a cause of it. With the DP-8-QAM hold the adaptation tests
-  pass, and the same channel in ``cma_hold`` (context 3, half steps) slips
-  the same way, so ``cma_hold`` is a known failure. Keeping the current
-  phase on a tie needs the search of each sub-block to follow the unwrap of
-  the one before, which the phase search's pipeline does not do.
+  exposed, not a cause of it. The phase search now marks a window whose
+  partner a quarter turn away comes within half of the best score, and
+  DP-8-QAM steps such a window to the nearer of the two (Blind phase
+  search in the specification). ``cma_hold`` passes with that rule, and
+  ``dp8qam_inner_runs`` sends runs of 32 inner points after the pilots of
+  every fifth frame at one, three and eight groups, which slipped after
+  almost every run before it (4,596 to 9,360 bit errors after acquisition)
+  and leave no bit error with it.
