@@ -45,7 +45,9 @@ configuration.
   statistic, with the frame state carried to the estimator by the tap
   updates.
 - Blind phase search with unwrap per polarization over the format's symmetry
-  angle.
+  angle. A DP-8-QAM window whose best test phase has a near-equal partner a
+  quarter turn away, as a run of inner points has, steps to the nearer of
+  the two.
 - Pilot frame hunt over every frame position, which finds the pilot pair in
   either order, polarization-swap detection and slip correction.
 - Max-log soft demapper with per-context scale and 5-bit or 4-bit codes
@@ -78,12 +80,16 @@ coverage report, the planted faults and the formal proofs.
   finds unformatted (`make lint-format`).
 - `make test` runs the unit benches, the Python unit tests, the model
   self-test and the top-level tests listed in `dv/tests.mk` and
-  `dv/*/tests.mk`, and prints `N passed, N failed`. Tests listed in
-  `KNOWN_FAIL` run but do not fail the target.
+  `dv/*/tests.mk`, and prints `N passed, N failed`. A test listed in
+  `KNOWN_FAIL` counts as a known failure only when its log holds the line
+  named by `KNOWN_FAIL_MESSAGE_NAME` and no other failure line, and as a
+  failure otherwise.
 - `make elab` runs the synthesis tool's lint for latches, combinational loops
   and undriven or multiply driven nets.
 - Every test model is built with line and branch coverage. `make coverage`
-  runs the tests and writes the RTL's figures to `build/coverage/summary.txt`.
+  runs the tests and writes the RTL's figures to `build/coverage/summary.txt`,
+  and fails when lines or branches are below 90% or a cover point of the
+  test plan is missed.
   The compiler cache is used when ccache is installed.
 - `make mutants` and `make formal` run the planted faults of
   `dv/mutants.rst` and the SymbiYosys proofs of `dv/formal`.
@@ -124,6 +130,9 @@ tools are kept in `tools/` (see `tools/README.rst`).
 ## Measured results
 
 Each figure names the target that measured it. Nothing else is claimed.
+The accuracy and channel-range rows are of the previous version and were
+not run on this one, whose changes touch DP-8-QAM's phase search, the
+ingress full test and the registers. Every other row is of this version.
 
 | result | value | measured by |
 |---|---|---|
@@ -135,41 +144,44 @@ Each figure names the target that measured it. Nothing else is claimed.
 | channel ranges: DP-QPSK and DP-16-QAM, 10 and 50 ps DGD, 10 and 100 kHz SOP, 4 and 32 slots, frequency estimate on | 15 of 16 channels pass in both models, every run locking within 65,536 symbols; DP-16-QAM on 32 slots at 50 ps and 10 kHz misses the BER bound at +10.7% (504 against 558 errors after lengthening to 64,000 blocks, known issues). Through the engine, the higher-SNR run of each of the 16 channels locks within 65,536 symbols (608 to 19,168) and is bit-exact against the model on every beat | `make channel-ranges`, `make channel-ranges-engine` |
 | frame lock, DP-QPSK, pilot period 40 / 256 | 384 / 2,336 symbols | `make pilot_40 pilot_256` |
 | frame lock with the pilot pair at positions N-1 and 0 after a restart | 368 symbols at period 40, 424 at period 47 | `make pilot_pair_wrap` |
-| slip correction, 90-degree steps, one on a pilot | every step in all four formats corrected within two pilot periods; no bit error between lock and the first step in any format | `make slips_formats` |
+| slip correction, 90-degree steps on the second pilot of a frame, a first pilot and a data symbol | every step in all four formats corrected within two pilot periods; no bit error between lock and the first step in any format | `make slips_formats` |
 | DP-BPSK on an elliptical polarization state, frequency estimate on | floating-point BER 2.8e-4; the engine locks after 2,408 symbols with no bit error after lock | `make py_float_model bpsk_elliptical` |
 | format tests, every format and share, default, min and max builds | no bit error after lock on any context | `make formats_shares formats_shares_min formats_shares_max` |
 | reacquisition after format commits mid pilot frame, 4-slot context beside seven others | 2,496 (DP-QPSK to DP-16-QAM), 2,496 (to DP-BPSK) and 2,496 (to DP-8-QAM) symbols, no bit error after relock, the other seven bit-identical to a recorded pass | `make format_reconfig` |
 | commit lowering `foe_alpha` from 9 to 1 | relock after 384 symbols | `make foe_alpha_commit` |
 | isolation, 8 contexts at 4 slots, one sink stalled 20,000 cycles | the other seven bit-identical to the model, DP-QPSK and mixed formats | `make multi_context_isolation multi_context_isolation_formats` |
 | adaptation set on a context after 12 update periods without it, and commits of `cma_periods` and `rde` ten blocks into a period, 8 contexts | CMA first (LIVE bit 3 clear until 8 updates are formed), each commit taking effect at the next period, no relock and no bit error after lock; every beat bit-exact | `make adapt_resume mode_commit` |
-| one DP-16-QAM context held in CMA 6 dB low beside seven others, half steps on three | the held context never leaves CMA; the seven lock after 384 to 1,024 symbols and every beat is bit-exact, but the DP-8-QAM context 3 slips a half turn once (392 bit errors after lock, known issues) | `make cma_hold` |
+| one DP-16-QAM context held in CMA 6 dB low beside seven others, half steps on three | the held context never leaves CMA; each of the seven locks after 384 to 1,888 symbols with no bit error after lock, every context checked, and every beat is bit-exact | `make cma_hold` |
+| DP-8-QAM on a clean channel (30 dB), 32 inner points after the pilots of every fifth frame from symbol 9,000, one, three and eight groups | no bit error after acquisition over 17 runs of inner points; every beat bit-exact | `make dp8qam_inner_runs` |
+| five beats from the last owned slot of five adjacent groups to the next owned slot, every offset, three builds; bursts at the contract's limit across a grow and a shrink; a beat in the cycle of a flush | every beat within the contract delivered, no drop; the flush-cycle beat kept after a soft reset and dropped by a commit to zero groups | `make ingress_five_groups flush_cycle_beat contract_share_change` |
+| APB reads and unmapped accesses whose access phase is held across the global reset; `irq_o` in every cycle | complete after the reset with the reset values and `PSLVERR`; `irq_o` follows `IRQ_PENDING` one cycle later and is low in reset | `make apb_read_reset irq_registered irq_reset` |
+| cycles in which the counters and flags take their events | every row that the ports can place as specified: drop, flush, bad TDEST, underrun, commit reject, transfer, overflow, reset drop and lock | `make event_cycles event_cycles_ctx6` |
 | the tap-update loop on every share, one context back to back at `D` = 6 to 48 | every pass leaves CMA and holds lock, and the shortest periods (1 and 2 blocks) are bit-exact | `make update_delay_corner` |
 | records with adaptation off, the estimate still applied at `n + D`; `foe_en` cleared and set again | bit-exact and no bit error after lock; 217 records with a zero tap update applied over the three runs | `make foe_track_adapt_off` |
 | format commit and soft reset after the applied frequency left zero; commits of `adapt_en` alone beside free groups | bit-exact from the restart block; the groups never change | `make restart_after_freq adapt_en_commit_groups` |
-| slips on one and eight groups at the new `D`, one on a pilot | every step corrected, bit-exact | `make slips_groups` |
-| CI on this 8-core machine, clean clone of the commit before the adaptation filter's complemented window register (the last RTL change, after which lint, the adaptation unit benches, `share_4`, `share_4_min` and `adapt_resume` were run again), empty HOME, with the engine's channel-range runs beside it for its first 20 minutes | lint, test and elab 1,316 s, coverage report 2 s, mutants and formal 960 s: 2,290 s for the six targets, against an aim of half an hour (missed under that load, known issues) | `.ci/run` |
-| synthesis of the whole engine, default build, ASAP7 slow corner | 3,531,936 cells, 535,284 um2, worst setup slack -90 ps (missed, total -736 ps); all of the 20 worst paths run from one adaptation filter's window register to its products (known issues) | `make synth` |
+| slips on one and eight groups at the new `D`, three steps as in `slips_formats` | every step corrected, bit-exact | `make slips_groups` |
+| CI on this 8-core machine, clean clone of the commit with the last change of RTL, tests and checks (after it only documents changed), empty HOME, with no other work on the machine | lint, test and elab 790 s, coverage report 1 s, mutants and formal 597 s: 1,388 s for the six targets, within the aim of half an hour; the disk's free space fell by at most 4.2 GB, and `build/` held 1.0 GB at the end | `.ci/run` |
+| synthesis of the whole engine, default build, ASAP7 slow corner | 3,522,225 cells, 533,327 um2, worst setup slack -164 ps (missed, total -805 ps); the eight worst paths run from one adaptation filter's window register to its products, the next twelve (-14 ps) from the bank's forward flag to its accumulators (known issues) | `make synth` |
 | worst setup slack of each unit alone | table below | `make synth-unit UNIT=...` |
 
 Synthesis of each unit alone, default build, ASAP7 slow corner, with buffer
 trees on nets of four or more register pins. The constraints put 40% of the
 period on every port of the unit, so a path from a unit input is later than
-inside the engine. The slack is the timing report's. `pf_ffe` and `pf_bps`
-were not run again on this version: their logic did not change, and their
-descriptor ports grew by the 16-bit applied frequency, which they only pass
-on. Their rows are of the previous version. Every other row is of this
-version, on its final RTL.
+inside the engine. The slack is the timing report's. The rows of
+`pf_ingress`, `pf_regs` and `pf_bps` are of this version, whose RTL changed
+them. The other units' RTL did not change, and their rows are of earlier
+versions (`pf_ffe`'s of the version before those).
 
 | unit | worst setup slack | kind of worst path | cells | area (um2) |
 |---|---|---|---|---|
 | `pf_sched` | +149 ps | `level_i` to `underrun_o`, port to port | 8,016 | 1,226 |
-| `pf_regs` | +115 ps | `psel_i` to `req_o`, port to port | 9,238 | 1,485 |
-| `pf_ingress` | +92 ps | `pop_ctx_i` to the head number's successor | 8,204 | 4,939 |
+| `pf_regs` | +136 ps | `psel_i` to `req_o`, port to port | 9,251 | 1,487 |
+| `pf_ingress` | +113 ps | `pop_ctx_i` to `drop_count_o`, port to port | 8,255 | 4,943 |
 | `pf_ctx_store` | +5 ps | merge of the record into the stored taps | 95,215 | 22,625 |
 | `pf_ffe` (previous version) | +672 ps | final add of the accumulator (stage 4) | 1,319,657 | 196,678 |
 | `pf_foe` | -53 ps (missed) | lane phase register to the Y derotator's phasor register | 149,313 | 21,026 |
 | `pf_foe_est` | +111 ps | CORDIC folded operand to its first iteration | 284,807 | 40,169 |
-| `pf_bps` (previous version) | +64 ps | rotator phasor register to its product | 988,942 | 135,670 |
+| `pf_bps` | +93 ps | a derotator's path, none of the argmin and unwrap in the 20 worst | 998,446 | 136,786 |
 | `pf_pilot` | +98 ps | forwarded lock state to the stored state | 94,396 | 15,350 |
 | `pf_demap` | +417 ps | descriptor line to the scaled metric register | 85,605 | 12,295 |
 | `pf_adapt` | +76 ps | gradient sum to the step factor's `3G` register | 423,016 | 71,201 |
@@ -240,76 +252,87 @@ min build:
 
 `pf_bps` only connects its modules and holds no logic of its own, and
 `pf_bps_decide` has no clock and is laid out inside `pf_bps_feed`, so the
-whole phase search is laid out in these pieces. `pf_bps_feed` and
-`pf_bps_desc_line` have more ports than the edge of the die holds with a
-pin on every second track, so their pins take every track.
+whole phase search is laid out in these pieces. `pf_bps_feed`,
+`pf_bps_desc_line` and `pf_ffe_desc_line` have more ports than the edge of
+the die holds with a pin on every second track, so their pins take every
+track.
 
 Each piece is synthesized alone with the engine's SDC, so its ports carry
-40% of the period on input and output as in synthesis. The reset release is
-timed from the clock tree on, once the reset net is buffered. Slack is
-taken with extracted parasitics after routing. Every routed netlist is
-proved equal to its RTL by `make equiv-PIECE`.
+40% of the period on input and output for setup, as in synthesis. For hold,
+every output must keep its data 60 ps after the clock edge and every input
+assumes exactly that of its sender, so the hold checks of two pieces
+compose. The reset release is timed from the clock tree on, once the reset
+net is buffered. Slack is taken with extracted parasitics after routing.
+Every routed netlist is proved equal to its RTL by `make equiv-PIECE`.
+
+Hold timing therefore covers every path inside each piece at both corners,
+register files and the reset release included, and every path between two
+pieces through the 60 ps budget. It does not cover skew between the clock
+pins of two pieces, which comes out of the sender's output margin and the
+receiver's input margin (the smallest are 3 ps at the output of
+`pf_reset_sync` at BC and 16 ps at the input of `pf_bps_argmin` at WC), the
+drive and load of the ports, which the SDC does not set, or the logic that
+is not laid out (`pf_foe`'s two symbol registers, `pf_foe_est`'s format
+shift and output register, and the top's wiring).
 
 | piece | cells | area (um2) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | DRC | unrouted |
 |---|---|---|---|---|---|---|---|
-| `pf_sched` | 3,275 | 435 | 54% | 291 / 386 | 52 / 36 | 0 | 0 |
-| `pf_regs` | 3,222 | 459 | 53% | 148 / 312 | 49 / 39 | 0 | 0 |
-| `pf_ingress` | 20,298 | 2,887 | 49% | 167 / 324 | 15 / 36 | 0 | 0 |
-| `pf_ctx_store` | 43,389 | 8,675 | 55% | 595 / 1,197 | 49 / 10 | 0 | 0 |
-| `pf_demap` | 25,744 | 3,555 | 50% | 727 / 1,243 | 35 / 18 | 0 | 0 |
-| `pf_egress` | 15,287 | 2,210 | 49% | 505 / 954 | 14 / 21 | 0 | 0 |
-| `pf_pilot` | 31,577 | 4,687 | 50% | 856 / 1,161 | 38 / 16 | 0 | 0 |
-| `pf_ffe_input` | 11,628 | 1,387 | 43% | 1,157 / 1,271 | 20 / 47 | 0 | 0 |
-| `pf_ffe_lane` | 27,457 | 3,963 | 47% | 603 / 1,030 | 54 / 22 | 0 | 0 |
-| `pf_ffe_desc_line` | 2,901 | 385 | 59% | 416 / 445 | 15 / 19 | 0 | 0 |
-| `pf_bps_dist` | 45,133 | 6,197 | 48% | 605 / 1,042 | 54 / 21 | 0 | 0 |
-| `pf_bps_argmin` | 520 | 58 | 59% | 240 / 850 | 62 / 28 | 0 | 0 |
-| `pf_rotate` | 2,714 | 350 | 49% | 557 / 1,002 | 31 / 29 | 0 | 0 |
-| `pf_cordic` | 3,194 | 513 | 48% | 874 / 1,258 | 53 / 22 | 0 | 0 |
-| `pf_adapt_cma` | 2,376 | 344 | 49% | 416 / 939 | 53 / 25 | 0 | 0 |
-| `pf_rotate_forward` | 3,057 | 400 | 48% | 515 / 987 | 39 / 30 | 0 | 0 |
-| `pf_bps_delay` | 26,117 | 3,794 | 50% | 1,102 / 1,247 | 48 / 34 | 0 | 0 |
-| `pf_bps_desc_line` | 7,407 | 994 | 59% | 415 / 445 | 32 / 18 | 0 | 0 |
-| `pf_bps_window` | 3,206 | 469 | 52% | 586 / 1,003 | 48 / 43 | 0 | 0 |
-| `pf_bps_unwrap` | 150 | 25 | 53% | 972 / 1,204 | 77 / 37 | 0 | 0 |
-| `pf_bps_theta` | 2,622 | 427 | 49% | 941 / 1,188 | 26 / 20 | 0 | 0 |
-| `pf_bps_feed` | 3,900 | 474 | 60% | 756 / 1,096 | 31 / 64 | 0 | 0 |
-| `pf_bps_rotate_1` | 2,906 | 374 | 49% | 526 / 984 | 47 / 30 | 0 | 0 |
-| `pf_bps_rotate_2` | 2,886 | 374 | 49% | 512 / 980 | 31 / 29 | 0 | 0 |
-| `pf_bps_rotate_3` | 2,926 | 381 | 49% | 529 / 990 | 56 / 29 | 0 | 0 |
-| `pf_bps_rotate_4` | 2,872 | 373 | 49% | 501 / 977 | 55 / 31 | 0 | 0 |
-| `pf_bps_rotate_5` | 2,910 | 380 | 49% | 529 / 989 | 41 / 30 | 0 | 0 |
-| `pf_bps_rotate_6` | 2,898 | 379 | 48% | 485 / 965 | 38 / 29 | 0 | 0 |
-| `pf_bps_rotate_7` | 2,918 | 378 | 48% | 533 / 987 | 54 / 31 | 0 | 0 |
-| `pf_adapt_delay` | 5,527 | 4,721 | 50% | 968 / 1,060 | 36 / 28 | 0 | 0 |
-| `pf_adapt_dd` | 25,277 | 3,345 | 48% | 584 / 1,070 | 47 / 20 | 0 | 0 |
-| `pf_adapt_grad` | 43,638 | 5,968 | 50% | 100 / 762 | 38 / 54 | 0 | 0 |
-| `pf_adapt_grad_inverted` | 42,767 | 5,980 | 50% | 85 / 755 | 39 / 53 | 0 | 0 |
-| `pf_adapt_bank` | 39,652 | 5,436 | 56% | 270 / 1,112 | 43 / 29 | 0 | 0 |
-| `pf_adapt_step` | 63,661 | 7,513 | 61% | 55 / 772 | 55 / 23 | 0 | 0 |
-| `pf_adapt_radii` | 826 | 125 | 50% | 1,171 / 1,313 | 46 / 25 | 0 | 0 |
-| `pf_adapt_ctrl` | 2,597 | 417 | 50% | 923 / 1,181 | 25 / 21 | 0 | 0 |
-| `pf_foe_input` | 4,780 | 634 | 56% | 738 / 1,089 | 20 / 29 | 0 | 0 |
-| `pf_foe_rings` | 9,286 | 1,294 | 48% | 323 / 891 | 47 / 19 | 0 | 0 |
-| `pf_foe_mask` | 199 | 28 | 56% | 760 / 1,101 | 94 / 50 | 0 | 0 |
-| `pf_foe_lane` | 7,918 | 1,063 | 47% | 405 / 930 | 60 / 33 | 0 | 0 |
-| `pf_foe_average` | 3,380 | 477 | 51% | 255 / 857 | 58 / 26 | 0 | 0 |
-| `pf_foe_ramp` | 1,902 | 292 | 51% | 595 / 1,019 | 55 / 24 | 0 | 0 |
-| `pf_foe_desc_line` | 507 | 79 | 55% | 1,196 / 1,311 | 39 / 25 | 0 | 0 |
-| `pf_reset_sync` | 10 | 3 | 5% | 1,265 / 1,344 | 67 / 31 | 0 | 0 |
+| `pf_sched` | 3,411 | 447 | 55% | 291 / 387 | 21 / 31 | 0 | 0 |
+| `pf_regs` | 3,320 | 468 | 54% | 164 / 325 | 35 / 38 | 0 | 0 |
+| `pf_ingress` | 21,544 | 3,004 | 51% | 162 / 320 | 36 / 23 | 0 | 0 |
+| `pf_ctx_store` | 47,581 | 9,118 | 58% | 589 / 1,185 | 47 / 8 | 0 | 0 |
+| `pf_demap` | 27,370 | 3,688 | 51% | 808 / 1,252 | 44 / 21 | 0 | 0 |
+| `pf_egress` | 16,467 | 2,306 | 51% | 504 / 956 | 36 / 22 | 0 | 0 |
+| `pf_pilot` | 33,062 | 4,803 | 52% | 732 / 1,105 | 45 / 17 | 0 | 0 |
+| `pf_ffe_input` | 15,116 | 1,703 | 53% | 1,157 / 1,272 | 31 / 24 | 0 | 0 |
+| `pf_ffe_lane` | 27,879 | 3,980 | 48% | 573 / 1,015 | 56 / 26 | 0 | 0 |
+| `pf_ffe_desc_line` | 3,554 | 451 | 63% | 417 / 446 | 24 / 22 | 0 | 0 |
+| `pf_bps_dist` | 47,128 | 6,360 | 50% | 447 / 971 | 54 / 22 | 0 | 0 |
+| `pf_bps_argmin` | 1,192 | 166 | 55% | 1,071 / 1,307 | 16 / 31 | 0 | 0 |
+| `pf_rotate` | 2,737 | 353 | 49% | 538 / 994 | 21 / 29 | 0 | 0 |
+| `pf_cordic` | 3,232 | 517 | 48% | 878 / 1,245 | 39 / 22 | 0 | 0 |
+| `pf_adapt_cma` | 2,403 | 347 | 49% | 405 / 936 | 23 / 25 | 0 | 0 |
+| `pf_rotate_forward` | 3,081 | 403 | 49% | 542 / 995 | 32 / 31 | 0 | 0 |
+| `pf_bps_delay` | 27,506 | 3,891 | 51% | 1,070 / 1,248 | 50 / 35 | 0 | 0 |
+| `pf_bps_desc_line` | 8,536 | 1,138 | 60% | 415 / 445 | 35 / 19 | 0 | 0 |
+| `pf_bps_window` | 3,618 | 501 | 56% | 532 / 984 | 22 / 32 | 0 | 0 |
+| `pf_bps_unwrap` | 168 | 27 | 54% | 821 / 1,127 | 28 / 17 | 0 | 0 |
+| `pf_bps_theta` | 2,764 | 440 | 51% | 900 / 1,170 | 32 / 22 | 0 | 0 |
+| `pf_bps_feed` | 4,747 | 541 | 68% | 754 / 1,096 | 26 / 33 | 0 | 0 |
+| `pf_bps_rotate_1` | 2,944 | 378 | 49% | 527 / 984 | 53 / 30 | 0 | 0 |
+| `pf_bps_rotate_2` | 2,940 | 378 | 49% | 511 / 978 | 52 / 30 | 0 | 0 |
+| `pf_bps_rotate_3` | 2,973 | 383 | 49% | 524 / 990 | 48 / 30 | 0 | 0 |
+| `pf_bps_rotate_4` | 2,910 | 376 | 49% | 485 / 974 | 47 / 32 | 0 | 0 |
+| `pf_bps_rotate_5` | 2,949 | 382 | 49% | 538 / 992 | 44 / 32 | 0 | 0 |
+| `pf_bps_rotate_6` | 2,944 | 382 | 49% | 493 / 971 | 47 / 30 | 0 | 0 |
+| `pf_bps_rotate_7` | 2,961 | 382 | 49% | 526 / 985 | 47 / 32 | 0 | 0 |
+| `pf_adapt_delay` | 9,746 | 5,026 | 35% | 987 / 1,066 | 41 / 22 | 0 | 0 |
+| `pf_adapt_dd` | 25,949 | 3,405 | 49% | 589 / 1,041 | 47 / 20 | 0 | 0 |
+| `pf_adapt_grad` | 45,125 | 6,089 | 51% | 116 / 767 | 56 / 34 | 0 | 0 |
+| `pf_adapt_grad_inverted` | 43,953 | 6,086 | 51% | 92 / 756 | 54 / 29 | 0 | 0 |
+| `pf_adapt_bank` | 43,725 | 5,823 | 60% | 270 / 1,030 | 47 / 30 | 0 | 0 |
+| `pf_adapt_step` | 71,835 | 8,349 | 46% | 129 / 812 | 56 / 27 | 0 | 0 |
+| `pf_adapt_radii` | 855 | 127 | 51% | 1,179 / 1,303 | 18 / 25 | 0 | 0 |
+| `pf_adapt_ctrl` | 2,888 | 441 | 53% | 917 / 1,179 | 23 / 21 | 0 | 0 |
+| `pf_foe_input` | 5,948 | 729 | 65% | 727 / 1,084 | 21 / 28 | 0 | 0 |
+| `pf_foe_rings` | 9,500 | 1,310 | 49% | 313 / 888 | 31 / 20 | 0 | 0 |
+| `pf_foe_mask` | 201 | 28 | 56% | 760 / 1,102 | 37 / 12 | 0 | 0 |
+| `pf_foe_lane` | 8,003 | 1,071 | 48% | 414 / 934 | 44 / 33 | 0 | 0 |
+| `pf_foe_average` | 3,389 | 478 | 51% | 256 / 858 | 53 / 26 | 0 | 0 |
+| `pf_foe_ramp` | 1,923 | 293 | 51% | 592 / 1,014 | 40 / 24 | 0 | 0 |
+| `pf_foe_desc_line` | 558 | 84 | 59% | 1,198 / 1,310 | 21 / 26 | 0 | 0 |
+| `pf_reset_sync` | 10 | 3 | 5% | 1,266 / 1,345 | 32 / 3 | 0 | 0 |
 
-Every row is from `make pnr-PIECE` and `make equiv-PIECE`, read by `make
-pnr-report`. The rows of `pf_sched`, `pf_regs`, `pf_ingress`,
-`pf_ctx_store`, `pf_egress`, `pf_pilot`, `pf_adapt_delay`, `pf_adapt_step`,
-`pf_adapt_ctrl`, `pf_adapt_grad`, `pf_adapt_grad_inverted`, `pf_foe_ramp`,
-`pf_foe_desc_line` and `pf_foe_average` are of this version, whose RTL
-changed them. The other 31 rows are of the previous version: their logic did not change, but the pieces whose ports
-carry the descriptor (`pf_demap`, the descriptor lines and the phase
-search's modules that take it) now have 16 more pins for the applied
-frequency, and they were not laid out again. The estimator's symbol delay
-(`pf_foe_delay`) is gone. `pf_ffe_input` has about 4,000 ports on 1,000 um2
+Every row is from `make pnr-PIECE` and `make equiv-PIECE` on this version,
+read by `make pnr-report`, and every routed netlist was proved equal to its
+RTL. `pf_ffe_input` has about 4,000 ports on 1,000 um2
 of cells, so it is floorplanned at 30% utilization with a pin on every track
-(`syn/config.mk`). `pf_foe_desc_line` holds the estimate's 26-stage
+(`syn/config.mk`). The clock reaches the registers and register files of
+`pf_adapt_step` and `pf_adapt_delay` well over the hold budget after the
+edge, so nearly every input needs a chain of hold buffers. They are
+floorplanned at 30% and repair hold a second time after the clock tree,
+without the flow's cap on hold buffers, up to 45% utilization
+(`syn/pf_hold_repair.tcl`). `pf_foe_desc_line` holds the estimate's 26-stage
 descriptor line, and its ports are only the fields of the stages that the
 estimate reads. `pf_reset_sync` takes a fixed die of 12 by 12 um, because
 its two flops are far smaller than the pitch of the power grid.
@@ -319,57 +342,58 @@ they include the buffers of the clock tree and of timing repair.
 `pf_ctx_store` also holds 28 register file macros.
 
 `make pnr` also prints each piece's synthesized size. The largest are
-41,196 (`pf_bps_dist`), 39,062 (`pf_adapt_step`) and 37,275
-(`pf_adapt_grad`). No step of the flow took more than 54 s or 0.9 GB. With
-synthesis and the equivalence proof, a piece took 1 to 8 minutes, and the
-last runs of the 45 pieces took about 71 minutes together, mostly one at a
-time, on an 8-core machine that was running simulations and syntheses
-beside them.
+41,196 (`pf_bps_dist`), 39,265 (`pf_adapt_step`) and 37,275
+(`pf_adapt_grad`). No step of the flow took more than 61 s or 0.94 GB. With
+synthesis and the equivalence proof, a piece took 34 s to 7.4 minutes on two
+cores of the router (`PF_PNR_CORES=2`), and the 45 pieces took 105 minutes
+together, two at a time in about 57 minutes, on an 8-core machine that was
+running simulations and syntheses beside them.
 
 | result | value | measured by |
 |---|---|---|
-| synthesis of the min build, ASAP7 slow corner | 829,700 cells, 130,269 um2, worst setup slack -23 ps (missed, total -55 ps on four endpoints), from the scheduler's slot register to its lanes' shrink and own-count registers | `make gate-synth` |
+| synthesis of the min build, ASAP7 slow corner | 831,734 cells, 130,467 um2, worst setup slack +5 ps (met), from a decision-directed rotator's cosine register in the adaptation to its product | `make gate-synth` |
 | `share_4` on the synthesized min build, against the model | pass, 600 beats checked | `make gate-test` |
 | control outputs from an unknown start, synthesized min build | known in all 65 checks, in reset and over 64 cycles after it | `make reset-check` |
-| routed netlists proved equal to the RTL | the 14 pieces laid out on this version | `make equiv-PIECE` after each `make pnr-PIECE` |
+| routed netlists proved equal to the RTL | all 45 pieces | `make equiv-PIECE` after each `make pnr-PIECE` |
 
 ## Release status
 
 We do not call this block released. The checks below were run on this
 version unless the row says otherwise. The known issues that follow keep it
-from release: the whole engine misses 425 MHz in synthesis by 90 ps, the
-min build's synthesis misses by
-23 ps, `pf_foe` alone misses 425 MHz, one
-DP-16-QAM channel of the channel ranges misses its BER bound,
-`format_reconfig_28` keeps bit errors after its relock, and `cma_hold`
-fails on a DP-8-QAM half-turn slip.
+from release: the whole engine misses 425 MHz in synthesis by 164 ps,
+`pf_foe` alone misses 425 MHz, one DP-16-QAM channel of the channel ranges
+misses its BER bound, and `format_reconfig_28` keeps bit errors after its
+relock.
 
 | check | state | target |
 |---|---|---|
 | lint, Verilator `-Wall` and slang, three builds and the macro build | passes | `make lint` |
-| unit and top-level tests | 93 passed, 0 failed; `format_reconfig_28` and `cma_hold` run as known failures | `make test` |
+| unit and top-level tests | 111 passed, 0 failed; `format_reconfig_28` fails on its named failure (known issues) | `make test` |
 | synthesis lint (latches, loops, undriven and multiply driven nets) | passes | `make elab` |
-| line, branch and cover-point coverage, 83 of 85 tests (without the two known failures) | 96.4% / 94.4% / 98.6% (209 of 212 bins), target 90% met | `make coverage` |
+| line, branch and cover-point coverage, 101 of 102 tests (without the known failure) | 96.5% / 94.6% / 100% (212 of 212 bins), targets of 90%, 90% and every cover point met | `make coverage` |
 | formal proofs, min build | 4 of 4 proofs (three by k-induction, one by PDR) and 4 of 4 cover runs passed | `make formal` |
 | planted faults, 31 rows | 30 killed, 1 waived as equivalent (m40), none survived | `make mutants` |
-| whole-engine synthesis at 425 MHz, default build | missed: -90 ps (total -736 ps), 3,531,936 cells, 535,284 um2 | `make synth` |
-| each unit alone at 425 MHz, default build | 9 of the 10 units run on this version met, `pf_foe` missed (-53 ps); `pf_ffe` and `pf_bps` not run again | `make synth-unit UNIT=...` |
-| whole-engine synthesis at 425 MHz, min build | missed: -23 ps (total -55 ps), 829,700 cells, 130,269 um2 (previous version +12 ps) | `make gate-synth` |
-| layout of the min build's pieces, WC and BC | the 14 pieces laid out on this version met, with no DRC and nothing unrouted; 31 rows are of the previous version | `make pnr-PIECE` |
-| routed netlists equal to their RTL | the 14 pieces of this version proved | `make equiv-PIECE` for each piece |
+| whole-engine synthesis at 425 MHz, default build | missed: -164 ps (total -805 ps), 3,522,225 cells, 533,327 um2 | `make synth` |
+| each unit alone at 425 MHz, default build | `pf_ingress`, `pf_regs` and `pf_bps` run on this version met; of the rows of earlier versions, whose RTL did not change, `pf_foe` missed (-53 ps) | `make synth-unit UNIT=...` |
+| whole-engine synthesis at 425 MHz, min build | met: +5 ps, 831,734 cells, 130,467 um2 | `make gate-synth` |
+| layout of the min build's pieces, WC and BC, setup and hold with the composed hold budget | all 45 pieces met, with no DRC and nothing unrouted | `make pnr-PIECE` |
+| routed netlists equal to their RTL | all 45 pieces proved | `make equiv-PIECE` for each piece |
 | gate-level top-level test, synthesized min build | `share_4` passes, 600 beats against the model | `make gate-test` |
 | control outputs from an unknown start, synthesized min build | all known, 65 checks | `make reset-check` |
-| accuracy against the floating-point model, and the engine on the same vectors | within both bounds (-0.4% BER, +0.02 dB); the engine bit-exact on all 5,500 beats | `make accuracy` |
-| channel ranges | 15 of 16 in both models; 16 of 16 lock and are bit-exact through the engine | `make channel-ranges`, `make channel-ranges-engine` |
+| accuracy against the floating-point model, and the engine on the same vectors | previous version, not run on this one: within both bounds (-0.4% BER, +0.02 dB); the engine bit-exact on all 5,500 beats | `make accuracy` |
+| channel ranges | previous version, not run on this one: 15 of 16 in both models; 16 of 16 lock and are bit-exact through the engine | `make channel-ranges`, `make channel-ranges-engine` |
 | review findings | every row names its test or run and its state | `doc/design_review.rst` |
 
 ## Known issues
 
 - The whole engine misses 425 MHz in synthesis (`make synth`, default
-  build): -90 ps, total -736 ps, on the last commit. All of the 20 worst
-  paths run from the window register of the adaptation filter of output X
-  and input X into its products (-90 to +23 ps). Two attempts were made on
-  this version. The first run, with the ingress head number's successor
+  build): -164 ps, total -805 ps, on this version, whose changes are
+  elsewhere. The eight worst paths run from the window register of the
+  adaptation filter of output X and input X into its products (-164 to
+  -18 ps), which drives 55 gate pins without a buffer tree, and the next
+  twelve (-14 ps) from the adaptation bank's forward flag, which drives 92
+  loads, into its accumulators. The best figure, -90 ps, came from the
+  previous version, whose two attempts follow. The first run, with the ingress head number's successor
   registered (the pop no longer enters a carry chain) and per-lane-group
   copies of the pilot unit's forward flag and hunt counts, took the
   scheduler-to-ingress and pilot paths of the previous version out of the
@@ -381,13 +405,6 @@ fails on a DP-8-QAM half-turn slip.
   in one of its four instances. The next step is a copy of that register
   per pair of products, structurally different from the other copies, or a
   product split one stage further.
-- The min build's whole-engine synthesis (`make gate-synth`) misses by
-  23 ps (total -55 ps on four endpoints), from the scheduler's slot register
-  to one calendar lane's shrink and own-count registers. The scheduler's
-  logic did not change on this version (its issue port only gained the
-  zero applied frequency), and the previous version met by 12 ps, so the
-  synthesis of the rest moved this path. It was run once on this version.
-  The gate-level test and the reset check pass on that netlist.
 - `pf_foe` alone misses 425 MHz (`make synth-unit UNIT=pf_foe`): -53 ps
   (total -562 ps), from the derotators' phase register into the phasor
   table lookup and its negation. The first run of the split unit gave
@@ -398,14 +415,6 @@ fails on a DP-8-QAM half-turn slip.
 - The synthesis tool's own estimate and its timing report disagree by 100 to
   350 ps on the large units, and small changes of the RTL move a unit's
   slack by 50 to 100 ps. The figures above are from the timing report.
-- `.ci/run` took 2,290 s on a clean clone of this version, against the
-  requirements' aim of half an hour for the six targets. The machine was
-  running the engine's channel-range runs and the accuracy run beside its
-  first 20 minutes. This version adds four top-level tests, the max
-  build's adaptation bench and a Python test, and the formal proofs and
-  planted faults took 960 s against 801 s before. The previous version's
-  CI took 1,787 s on its own. The time was not measured on an idle machine
-  on this version, and no work was spent on it.
 - The pilot unit's register copies (table selects, pilot positions, and
   on this version the forward flag and hunt counts per lane group) and the
   step factor's copies of the half-step flag rely on the synthesis
@@ -451,21 +460,6 @@ fails on a DP-8-QAM half-turn slip.
 - `slips_formats` passes with little margin for DP-16-QAM. Dropping two or
   three quarters of the DP-16-QAM average at the first pilot-masked block
   gave it one bit error before the first step.
-- `cma_hold` is a known failure (`make cma_hold`). Its DP-8-QAM context 3
-  (one group, pilot period 112, half steps) slips a half turn once and has
-  392 bit errors after lock, every beat bit-exact. A 16-symbol window of
-  DP-8-QAM inner points scores the same at the true test phase and a
-  quarter turn away, the search keeps the lower index on a tie, and the
-  unwrap turns the quarter turn into a half-turn slip that the pilot unit
-  corrects about two pilot periods later. The weakness was there before the
-  shortened loop (11 of 100 seeds of that context's settings slipped in the
-  previous model, 6 in the present one), and the loop change only moved the
-  phase on the search grid so that this seed meets a tie. `adapt_resume` and
-  `mode_commit` met the same slip on the same channel until the DP-8-QAM
-  estimate hold. Keeping the current phase on a tie removes it (no slip in
-  100 seeds in a model experiment), but it needs the search of each
-  sub-block to follow the unwrap of the sub-block before, which the phase
-  search's pipeline does not do.
 - DP-8-QAM holds its frequency estimate at zero for the first 64 blocks of
   a generation, so its first nonzero applied frequency comes at block
   64 + D at the earliest. Without the hold, an early estimate of its
@@ -506,7 +500,10 @@ fails on a DP-8-QAM half-turn slip.
   nets on all 34 RAM macros.
 - Layout covers the min build only. No piece is timed in the engine's
   context, so paths between units are timed only against the 40% port
-  budgets.
+  budgets for setup and the composed 60 ps hold budget. Skew between the
+  clock pins of two pieces is not timed, and the smallest hold margins at a
+  port are 3 ps (output of `pf_reset_sync`, BC) and 16 ps (input of
+  `pf_bps_argmin`, WC).
 - At the fast corner, the platform's fast library has timing groups from A
   to Y of the XOR2 and XNOR2 cells (x1 and x2) that the slow library, to
   which the layout is linked, lacks. The timer drops them, so the fast
@@ -524,3 +521,28 @@ fails on a DP-8-QAM half-turn slip.
   tests run one context back to back.
 - No shipped build leaves a TDEST value unused, so the bad-TDEST path is
   tested on a six-context build list of the testbench only.
+- A full ingress FIFO whose head leaves takes a beat in the same cycle,
+  written to the address read in that cycle. The behavioural RAM and the
+  register file macro's simulation model both return the old word there,
+  but the real macro's read-during-write behaviour is not known, and the
+  default build with macros relies on it.
+- For an ambiguous DP-8-QAM window the unwrap follows at most an eighth of a
+  turn per sub-block, half the range of the other windows, so a residual
+  frequency offset above about 1/64 turn per symbol turns such a window to
+  the wrong candidate (review case G11). No test runs DP-8-QAM runs of inner
+  points with such an offset.
+- In `dp8qam_inner_runs` the context locks at symbol 752, while still in
+  CMA, and has about 2,100 bit errors before decision-directed mode starts,
+  where it locked at symbols 1,088 to 2,496 with 1 to 2,020 such errors
+  before the tie rule. The test checks from decision-directed mode plus two
+  pilot periods on.
+- The specification does not give the cycles in which `CONTROL`,
+  `ACT_CFG`, `LIVE` and the group registers change around a commit (review
+  case G7). No test checks a counter cleared in a cycle with several events
+  (G6), a commit to zero groups by a draining context (G13), or an APB
+  write held across the global reset (G8).
+- `prdata_o` is the read data of the registered decode, selected by the
+  registered read flag, so it comes from flops but through a multiplexer,
+  not from a flop of its own. It changes only after a clock edge (the port
+  checks fail an APB output that changes between edges) and is sampled
+  with `pready_o`.
