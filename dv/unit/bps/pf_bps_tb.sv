@@ -94,6 +94,7 @@ module pf_bps_tb;
         longint best_window;
         longint partner;
         bit ambiguous;
+        longint range;
         longint delta;
         longint mu;
         int best;
@@ -128,13 +129,9 @@ module pf_bps_tb;
         // Ambiguous DP-8-QAM windows step modulo a quarter turn
         partner = windows[(best+PHASES/2)%PHASES];
         ambiguous = (partner - best_window) <= (best_window >> 1);
-        if (desc.cfg.format == FMT_8QAM && ambiguous) begin
-          delta = modulo(longint'(best) - unwrapped[c][p], PHASES / 2);
-          if (delta >= PHASES / 4) delta -= PHASES / 2;
-        end else begin
-          delta = modulo(longint'(best) - unwrapped[c][p], PHASES);
-          if (delta >= PHASES / 2) delta -= PHASES;
-        end
+        range = (desc.cfg.format == FMT_8QAM && ambiguous) ? PHASES / 2 : PHASES;
+        delta = modulo(longint'(best) - unwrapped[c][p], range);
+        if (delta >= range / 2) delta -= range;
         unwrapped[c][p] = modulo(unwrapped[c][p] + delta, 4 * PHASES);
         mu = modulo(modulo(unwrapped[c][p] - PHASES / 2, 4 * PHASES) * step, 1024);
 
