@@ -160,7 +160,7 @@ ingress full test and the registers. Every other row is of this version.
 | records with adaptation off, the estimate still applied at `n + D`; `foe_en` cleared and set again | bit-exact and no bit error after lock; 217 records with a zero tap update applied over the three runs | `make foe_track_adapt_off` |
 | format commit and soft reset after the applied frequency left zero; commits of `adapt_en` alone beside free groups | bit-exact from the restart block; the groups never change | `make restart_after_freq adapt_en_commit_groups` |
 | slips on one and eight groups at the new `D`, three steps as in `slips_formats` | every step corrected, bit-exact | `make slips_groups` |
-| CI on this 8-core machine, clean clone of the commit with the last change of RTL, tests and checks (after it only documents changed), empty HOME, with no other work on the machine | lint, test and elab 790 s, coverage report 1 s, mutants and formal 597 s: 1,388 s for the six targets, within the aim of half an hour; the disk's free space fell by at most 4.2 GB, and `build/` held 1.0 GB at the end | `.ci/run` |
+| CI on this 8-core machine, clean clone of the commit with the last change of RTL and checks (after it only documents changed, and the phase-search bench's reference took its unwrap step over one range, after which `unit_bps` passed again at all three builds), empty HOME, with no other work on the machine | lint, test and elab 790 s, coverage report 1 s, mutants and formal 597 s: 1,388 s for the six targets, within the aim of half an hour; the disk's free space fell by at most 4.2 GB, and `build/` held 1.0 GB at the end | `.ci/run` |
 | synthesis of the whole engine, default build, ASAP7 slow corner | 3,522,225 cells, 533,327 um2, worst setup slack -164 ps (missed, total -805 ps); the eight worst paths run from one adaptation filter's window register to its products, the next twelve (-14 ps) from the bank's forward flag to its accumulators (known issues) | `make synth` |
 | worst setup slack of each unit alone | table below | `make synth-unit UNIT=...` |
 
