@@ -67,6 +67,20 @@ def inner_run_symbols(position, runs):
     return inner
 
 
+def pair_run_symbols(position, runs):
+    """Run position of the data symbols in DP-8-QAM pair runs (-1 outside them): LENGTH symbols
+    after the pilots of every PERIOD-th frame that starts at or after START."""
+    place = np.full(position.size, -1)
+    if runs is None:
+        return place
+    start, period, length = runs[:3]
+    first = np.flatnonzero((position == 0) & (np.arange(position.size) >= start))
+    for frame_start in first[::period]:
+        run = np.arange(frame_start + 2, min(frame_start + 2 + length, position.size))
+        place[run] = run - frame_start - 2
+    return place
+
+
 def rrc_taps(rolloff, span):
     t = np.arange(-span * SPS // 2, span * SPS // 2 + 1) / SPS
     beta = rolloff
@@ -123,6 +137,7 @@ def generate(args):
     pilot = (position == 0) | (position == 1)
     bits[:, pilot] = 0
     inner = inner_run_symbols(position, getattr(args, "inner_runs", None))
+    place = pair_run_symbols(position, getattr(args, "pair_runs", None))
     after = np.arange(count) >= (count if change is None else change[0])
     symbols = np.empty((2, count), complex)
     corner = np.empty(count, complex)
@@ -133,6 +148,15 @@ def generate(args):
         bits[:, part, :unused] = 0
         for column in MAGNITUDE_BITS[part_format]:
             bits[:, part & inner, unused + column] = 0
+        if part_format == "8qam" and hasattr(args, "pair_runs"):
+            # Every SPACING-th symbol of a pair run is an inner point and the others are outer points
+            # of one pair: x and y of equal sign on polarization X, of opposite sign on Y.
+            run = part & (place >= 0)
+            outer = run & (place % args.pair_runs[3] != 0)
+            bits[:, run & ~outer, unused + 1] = 0
+            bits[:, outer, unused + 1] = 1
+            bits[0, outer, unused + 2] = bits[0, outer, unused]
+            bits[1, outer, unused + 2] = 1 - bits[1, outer, unused]
         symbols[:, part] = map_bits(bits[:, part, unused:], part_format)
         corner[part] = LEVEL[part_format] * CORNER[part_format]
     symbols[0, pilot] = corner[pilot]
@@ -338,6 +362,11 @@ def parse(argv=None):
     p.add_argument("--inner-runs", type=int, nargs=3, metavar=("START", "PERIOD", "LENGTH"), default=argparse.SUPPRESS,
                    help="in every PERIOD-th frame from the first that starts at or after symbol START, the LENGTH "
                    "data symbols after the pilots take the inner levels (x and y of -L or +L) on both polarizations")
+    p.add_argument("--pair-runs", type=int, nargs=4, metavar=("START", "PERIOD", "LENGTH", "SPACING"),
+                   default=argparse.SUPPRESS,
+                   help="DP-8-QAM only: in every PERIOD-th frame from the first that starts at or after symbol START, "
+                   "the LENGTH data symbols after the pilots repeat one inner point and SPACING-1 outer points of "
+                   "one pair, (3L, L) and (-3L, -L) on polarization X, (3L, -L) and (-3L, L) on Y")
     p.add_argument("--carrier-phase", type=float, default=argparse.SUPPRESS,
                    help="fixed carrier phase in radians at symbol 0, added to the frequency offset and phase noise")
     args = check_arguments(p, p.parse_args(argv))
@@ -356,6 +385,16 @@ def parse(argv=None):
             p.error("--inner-runs needs --pilot-period")
         if start < 0 or period < 1 or not 1 <= length <= args.pilot_period - 2:
             p.error("--inner-runs takes START >= 0, PERIOD >= 1 and LENGTH within 1..pilot_period-2")
+    if hasattr(args, "pair_runs"):
+        start, period, length, spacing = args.pair_runs
+        if spacing < 1:
+            p.error("--pair-runs takes SPACING >= 1")
+        if args.format != "8qam" or args.format_change is not None:
+            p.error("--pair-runs needs --format 8qam without --format-change")
+        if not args.pilot_period:
+            p.error("--pair-runs needs --pilot-period")
+        if start < 0 or period < 1 or not 1 <= length <= args.pilot_period - 2:
+            p.error("--pair-runs takes START >= 0, PERIOD >= 1 and LENGTH within 1..pilot_period-2")
     return args
 
 

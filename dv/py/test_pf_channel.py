@@ -135,13 +135,61 @@ for wrong in (["--inner-runs", "0", "5", "32"], ["--pilot-period", "40", "--inne
         refused = True
     check(f"refuses {' '.join(wrong)}", refused)
 
+# OUTER-PAIR RUNS
+base = ["--format", "8qam", "--blocks", "64", "--syms-per-block", "8", "--pilot-period", "40", "--seed", "11"]
+plain = channel.generate(channel.parse(base))
+capture = channel.generate(channel.parse(base + ["--pair-runs", "100", "2", "20", "4"]))
+starts = [m for m in range(capture.pilot.size) if capture.position[m] == 0 and m >= 100][::2]
+place = np.full(capture.pilot.size, -1)
+for start in starts:
+    place[start + 2:start + 22] = np.arange(20)
+run = place >= 0
+inner = run & (place % 4 == 0)
+outer = run & (place % 4 != 0)
+sent = capture.symbols / channel.LEVEL["8qam"]
+check("pair runs put an inner point every fourth symbol", np.allclose(np.abs(sent[:, inner].real), 1)
+      and not capture.bits[:, inner, 1].any())
+check("pair runs send (3L, L) and (-3L, -L) on X",
+      np.all(np.isclose(sent[0, outer], 3 + 1j) | np.isclose(sent[0, outer], -3 - 1j)))
+check("pair runs send (3L, -L) and (-3L, L) on Y",
+      np.all(np.isclose(sent[1, outer], 3 - 1j) | np.isclose(sent[1, outer], -3 + 1j)))
+check("pair runs use both points of each pair",
+      all(np.unique(np.sign(sent[p, outer].real)).size == 2 for p in range(2)))
+changed = np.flatnonzero((capture.symbols != plain.symbols).any(axis=0))
+check("pair runs start after the pilots", changed[0] >= 122 and run[changed].all() and capture.pilot[[120, 121]].all()
+      and np.array_equal(capture.symbols[:, capture.pilot], plain.symbols[:, capture.pilot]))
+check("pair runs leave the other bits", np.array_equal(capture.bits[:, ~run], plain.bits[:, ~run])
+      and np.array_equal(capture.bits[:, run, 0], plain.bits[:, run, 0])
+      and np.array_equal(capture.bits[:, inner, 2], plain.bits[:, inner, 2]))
+data = ~capture.pilot
+check("pair runs decide at symbol centres",
+      np.array_equal(channel.decide_bits(centres(capture), "8qam")[:, data], capture.bits[:, data]))
+short = channel.generate(channel.parse(["--format", "8qam", "--blocks", "9", "--syms-per-block", "8",
+                                        "--pilot-period", "40", "--pair-runs", "40", "1", "38", "3", "--seed", "11"]))
+tail = np.abs(short.symbols[:, 42:].real) / channel.LEVEL["8qam"]
+check("pair runs stop at the end of the file", tail.shape[1] == 30
+      and np.allclose(tail, np.where(np.arange(30) % 3 == 0, 1, 3)))
+for wrong in (["--pilot-period", "40", "--pair-runs", "0", "2", "16", "4"],
+              ["--format", "8qam", "--pair-runs", "0", "2", "16", "4"],
+              ["--format", "8qam", "--pilot-period", "40", "--pair-runs", "0", "2", "39", "4"],
+              ["--format", "8qam", "--pilot-period", "40", "--pair-runs", "0", "2", "16", "0"],
+              ["--format", "8qam", "--pilot-period", "40", "--format-change", "200", "16qam",
+               "--pair-runs", "0", "2", "16", "4"]):
+    try:
+        with contextlib.redirect_stderr(io.StringIO()):
+            channel.parse(wrong)
+        refused = False
+    except SystemExit:
+        refused = True
+    check(f"refuses {' '.join(wrong)}", refused)
+
 # CARRIER PHASE
 base = ["--format", "8qam", "--blocks", "16", "--snr-db", "300", "--seed", "10"]
 plain = channel.generate(channel.parse(base))
 turned = channel.generate(channel.parse(base + ["--carrier-phase", "0.7"]))
 check("carrier phase turns the capture", np.allclose(turned.rx / turned.scale, np.exp(0.7j) * plain.rx / plain.scale))
 check("options absent by default", "inner_runs" not in plain.meta["parameters"]
-      and "carrier_phase" not in plain.meta["parameters"])
+      and "pair_runs" not in plain.meta["parameters"] and "carrier_phase" not in plain.meta["parameters"])
 
 # FILES
 with tempfile.TemporaryDirectory() as folder:
