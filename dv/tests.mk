@@ -276,6 +276,25 @@ $(eval $(call pf_tb_test,dp8qam_inner_runs,dp8qam_inner_runs,rtl/pf_build_min.f,
   $(call PF_TB_VECTORS,dp8qam_inner_runs) +period=$(PF_INNER_RUNS_PERIOD),$(call PF_TB_VECTOR_FILE,dp8qam_inner_runs)))
 TESTS += dp8qam_inner_runs
 
+# DP-8-QAM OUTER-PAIR RUNS
+# One DP-8-QAM context at L = 20 ADC units on a clean channel (30 dB, 10 ps DGD). After the pilots
+# of every second frame from symbol 9000, the file sends 16 symbols of one outer pair with an inner
+# point every fourth, (3L, L) and (-3L, -L) on X and (3L, -L) and (-3L, L) on Y. The test runs at
+# one and three groups and fails on any bit error after acquisition.
+PF_PAIR_RUNS_PERIOD := 83
+PF_PAIR_RUNS_SHARES := 1,3
+PF_PAIR_RUNS_CHANNEL := --blocks 2000 --format 8qam --level-adc 20 --snr-db 30 --dgd-ps 10 \
+  --pilot-period $(PF_PAIR_RUNS_PERIOD) --seed 1
+$(eval $(call pf_tb_vectors,dp8qam_pair_runs,$(PF_PAIR_RUNS_CHANNEL) --syms-per-block 8 --carrier-phase 0.4189 \
+  --pair-runs 9000 2 16 4))
+$(eval $(call pf_tb_test,dp8qam_pair_runs,dp8qam_pair_runs,rtl/pf_build_min.f,$(call PF_TB_VECTORS,dp8qam_pair_runs) \
+  +period=$(PF_PAIR_RUNS_PERIOD) +shares=$(PF_PAIR_RUNS_SHARES) +pair_length=16 +pair_spacing=4,\
+  $(call PF_TB_VECTOR_FILE,dp8qam_pair_runs)))
+TESTS += dp8qam_pair_runs
+# Known failure, listed in the README: the unwrap steps to the image of the outer pair.
+KNOWN_FAIL += dp8qam_pair_runs
+KNOWN_FAIL_MESSAGE_dp8qam_pair_runs := dp8qam_pair_runs failed; 1 groups, 24 bit errors after acquisition; 3 groups, 90 bit errors after acquisition
+
 # INGRESS ARRIVAL CONTRACT
 # Beats at exact calendar slots: five adjacent groups at every offset, a beat in the round-start
 # cycle that flushes a full FIFO, and a burst across a share change.

@@ -37,6 +37,35 @@ function automatic string error_symbols(longint from, longint to);
   return text;
 endfunction
 
+// Bursts of symbol errors, split where two pilot periods pass without one
+function automatic string error_bursts(longint from, int period);
+  string text = "";
+  longint first = -1;
+  longint last = -1;
+  int count = 0;
+  int listed = 0;
+  foreach (sym_errors[m]) begin
+    if (m < from) continue;
+    if (first >= 0 && m - last > 2 * period) begin
+      if (listed < 12) text = {text, $sformatf(" %0d-%0d (%0d)", first, last, count)};
+      listed++;
+      first = -1;
+    end
+    if (first < 0) begin
+      first = m;
+      count = 0;
+    end
+    last = m;
+    count += sym_errors[m];
+  end
+  if (first >= 0) begin
+    if (listed < 12) text = {text, $sformatf(" %0d-%0d (%0d)", first, last, count)};
+    listed++;
+  end
+  if (listed > 12) text = {text, $sformatf(" and %0d more", listed - 12)};
+  return text;
+endfunction
+
 task automatic run_vectors(cfg_t cfg, int slots);
   if (vectors == "") $fatal(1, "pf_tb: %s needs +vectors=PREFIX", test_name);
   load_vectors(vectors);
@@ -200,6 +229,7 @@ end
 `include "pf_test_restart_freq.svh"
 `include "pf_test_slips_groups.svh"
 `include "pf_test_dp8qam_inner.svh"
+`include "pf_test_dp8qam_pair_runs.svh"
 `include "pf_test_apb_irq.svh"
 `include "pf_test_ingress_contract.svh"
 `include "pf_test_event_cycles.svh"

@@ -20,35 +20,6 @@ function automatic int inner_runs_after(longint from);
   return runs;
 endfunction
 
-// Bursts of symbol errors, split where two pilot periods pass without one
-function automatic string error_bursts(longint from, int period);
-  string text = "";
-  longint first = -1;
-  longint last = -1;
-  int count = 0;
-  int listed = 0;
-  foreach (sym_errors[m]) begin
-    if (m < from) continue;
-    if (first >= 0 && m - last > 2 * period) begin
-      if (listed < 12) text = {text, $sformatf(" %0d-%0d (%0d)", first, last, count)};
-      listed++;
-      first = -1;
-    end
-    if (first < 0) begin
-      first = m;
-      count = 0;
-    end
-    last = m;
-    count += sym_errors[m];
-  end
-  if (first >= 0) begin
-    if (listed < 12) text = {text, $sformatf(" %0d-%0d (%0d)", first, last, count)};
-    listed++;
-  end
-  if (listed > 12) text = {text, $sformatf(" and %0d more", listed - 12)};
-  return text;
-endfunction
-
 task automatic test_dp8qam_inner_runs();
   int period = 83;
   string failed = "";

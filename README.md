@@ -362,8 +362,8 @@ We do not call this block released. The checks below were run on this
 version unless the row says otherwise. The known issues that follow keep it
 from release: the whole engine misses 425 MHz in synthesis by 164 ps,
 `pf_foe` alone misses 425 MHz, one DP-16-QAM channel of the channel ranges
-misses its BER bound, and `format_reconfig_28` keeps bit errors after its
-relock.
+misses its BER bound, `format_reconfig_28` keeps bit errors after its
+relock, and DP-8-QAM makes bit bursts at the image of an outer pair.
 
 | check | state | target |
 |---|---|---|
@@ -526,6 +526,14 @@ relock.
   register file macro's simulation model both return the old word there,
   but the real macro's read-during-write behaviour is not known, and the
   default build with macros relies on it.
+- DP-8-QAM makes bursts of bit errors on a clean channel after acquisition
+  at PHASES 8. A rotation by 36.87 degrees turns the outer pair (3L, L),
+  (-3L, -L) onto (3L, -L), (-3L, L), so a window of one outer pair with few
+  inner points scores nearly as well at that image as at the carrier, and
+  the unwrap steps to it for one sub-block. `dp8qam_pair_runs` (min build,
+  runs of one outer pair with an inner point every fourth symbol) fails on
+  it at one and three groups and is listed as a known failure. The image
+  also lies near a test phase at PHASES 16 and 32.
 - For an ambiguous DP-8-QAM window the unwrap follows at most an eighth of a
   turn per sub-block, half the range of the other windows, so a residual
   frequency offset above about 1/64 turn per symbol turns such a window to
