@@ -849,3 +849,104 @@ counting each cycle with its own round's share overflowed.
      - The recommended settings name the reset value.
      - none needed
      - document only
+
+Outer-pair twin rule of the phase search
+----------------------------------------
+
+The twin rule for DP-8-QAM windows of one outer pair was read by a fresh
+reader who took the requirements and the changed section of the
+specification only, before its RTL was kept. The reader worked the cases
+with a floating-point model of its own, not with the project's models. It
+confirmed the twin's offset of ``0.2048*PHASES`` test phases, the values of
+``TWIN_NEAR`` and ``TWIN_STEP``, the side of the twin for each pair and that
+the step to ``bt`` equals the first rule applied to ``bt``, and found H1 to
+H10. H1 changed the rule. We ran the bit-exact model's driver from a
+scratch script outside the project on DP-8-QAM at 14, 17 and 20 dB with
+100 and 500 kHz linewidth, six seeds each: at PHASES 8 the rule without the
+inner-point limit had 4 to 11% more bit errors than the first rule alone,
+and with the limit the counts were within 3% of it (above and below), at PHASES 16 and 32
+equal to it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 7 25 21 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - State
+   * - H1
+     - A true move of the carrier in a window of one outer pair with many
+       inner points is held or shortened, which raised the bit errors by
+       4 to 11% at 14 to 20 dB and PHASES 8.
+     - high
+     - The rule applies only where at most 6 of the window's 16 decisions
+       at ``bh_j`` are inner points.
+     - ``pf_model_selftest``, ``py_float_model``, ``unit_bps``,
+       ``unit_bps_min``, ``unit_bps_max``
+     - passes
+   * - H2
+     - The guard ``e >= TWIN_STEP`` was in the text but not in the code
+       block, which read alone holds ``u`` on every one-pair window.
+     - medium
+     - The code block carries the guard.
+     - ``pf_model_selftest``
+     - passes
+   * - H3
+     - The restart block's first windows, with ``u`` at ``PHASES/2``, take
+       the rule about as often as the first rule lands on an image.
+     - medium
+     - None. The restart block is in acquisition, where either estimate is
+       a guess, and the reader saw the effect gone by the third window.
+     - not yet covered
+     - document only
+   * - H4
+     - With ``u`` a quarter turn from the carrier, windows of pair A are sent
+       to the image and windows of pair B to the carrier.
+     - low
+     - None. A quarter-turn error of the unwrap is a slip, which the pilots
+       correct.
+     - ``slips_formats``
+     - passes
+   * - H5
+     - At PHASES 8 an inner point turned by the image's angle can be decided
+       as an outer point of the other pair, so the rule is off at the image.
+     - low
+     - The specification states the limit.
+     - not yet covered
+     - document only
+   * - H6
+     - ``s`` named both the pair's side and the search output.
+     - low
+     - The side is ``g``.
+     - none needed
+     - document only
+   * - H7
+     - What is kept per context, and what a format change does to it.
+     - low
+     - The specification states the kept flags and counts per polarization
+       and test phase, cleared by a new generation.
+     - ``unit_bps``
+     - passes
+   * - H8
+     - The side of the twin depends on the sense of ``derot``.
+     - low
+     - The specification states the sense.
+     - none needed
+     - document only
+   * - H9
+     - An outer decision with an imaginary part of exactly 0 counts towards
+       one pair in one half-turn and the other pair in the other.
+     - low
+     - The specification states which.
+     - none needed
+     - document only
+   * - H10
+     - ``W[t1] = W[t2]`` at PHASES 32 with no inner points takes ``t1``, up
+       to 0.55 test phases from the carrier.
+     - info
+     - None.
+     - none needed
+     - document only

@@ -675,6 +675,75 @@ steps to whichever of the two is nearer ``u``::
 Every other window, and every window of the other formats, takes the first
 rule.
 
+The outer points of DP-8-QAM have an image. A rotation by ``2*atan(1/3)``
+(36.87 degrees, ``0.2048*PHASES`` test phases) turns the pair ``(3L, L)``,
+``(-3L, -L)`` (pair A) exactly onto the pair ``(3L, -L)``, ``(-3L, L)``
+(pair B), and the opposite rotation turns pair B onto pair A. A window whose
+outer points all belong to one pair, with few inner points, therefore scores
+nearly as well at the image as at the carrier. With ``derot`` turning by
+minus the test phase, the other of the two lies ``0.2048*PHASES`` test phases
+below a test phase ``b`` at which the window's outer points are decided as
+pair B, and as far above one where they are decided as pair A. That other
+phase is the twin of ``b``.
+
+The window's flags at a test phase ``b`` come from the decisions ``d(r)`` at
+``b`` of the symbols of its two sub-blocks, those of ``D_(-1)`` for the first
+window of a block. The restart block's first window has only its own eight.
+``A[b]`` is set when a decision is ``(3L, L)`` or ``(-3L, -L)``, and ``B[b]``
+when one is ``(3L, -L)`` or ``(-3L, L)``. ``I[b]`` counts the inner decisions
+(``|d.re| = L``). The window holds one outer pair at ``bh_j`` when exactly
+one of ``A[bh_j]`` and ``B[bh_j]`` is set and ``I[bh_j] <= 6``. With more inner points the window
+tells the carrier from the image by itself. The pair's side is ``g = +1`` for
+pair B and ``g = -1`` for pair A, and its twin test phases are::
+
+  t1 = (bh_j - g*TWIN_NEAR) mod PHASES
+  t2 = (bh_j - g*(TWIN_NEAR + 1)) mod PHASES
+  bt = t2 if W_j[t2] < W_j[t1], else t1
+  K  = TWIN_NEAR + 1 if bt = t2, else TWIN_NEAR
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``PHASES``
+     - ``TWIN_NEAR``
+     - ``TWIN_STEP``
+   * - 8
+     - 1
+     - 1
+   * - 16
+     - 3
+     - 2
+   * - 32
+     - 6
+     - 4
+
+``TWIN_NEAR`` is ``floor(13*PHASES/64)`` and ``TWIN_STEP`` is
+``floor(13*PHASES/128) + 1``. ``t1`` and ``t2`` are the two test phases
+nearest the twin, and ``TWIN_STEP`` is the least step towards the image side
+at which the twin lies nearer ``u`` than ``bh_j``. A DP-8-QAM window that is
+not ambiguous and holds one outer pair at ``bh_j`` takes ``delta`` from the
+first rule and then::
+
+  e = g*delta
+  if e >= TWIN_STEP:
+      delta = delta - g*K  if e >= K,  else 0
+  u = (u + delta) mod 4*PHASES
+
+The window steps to ``bt`` instead of ``bh_j``, by the first rule applied to
+``bt``, or holds ``u`` where ``bt`` lies on the far side of it. Holding keeps
+a true move of the carrier, taken for an image, from reaching that window's
+own image on the other side. Every other window keeps the step of the rules
+above.
+
+Each context keeps, per polarization, the last sub-block's ``A``, ``B`` and
+``I`` for every test phase with its sums, and a new generation clears them.
+A decision takes ``+L`` for an imaginary part of exactly 0, so such an
+outer point counts towards pair A for a positive real part and towards
+pair B for a negative one. At
+``PHASES`` = 8 an inner point turned by the image's angle can be decided as
+an outer point of the other pair, and the window then does not hold one
+pair at the image.
+
 The sub-block's phase in table units is
 ``mu_j = (((u - PHASES/2) mod 4*PHASES) * st) mod 1024`` and its output is
 ``s = derot(z, mu_j)``, with decision ``d(s)``. The total phase used by the

@@ -952,12 +952,18 @@ void test_bps() {
 }
 
 // PHASE SEARCH TIES
+// Estimate of a window without outer-pair flags or inner decisions
+Bps::Estimate plain_estimate(const std::vector<int64_t>& window) {
+  const std::vector<int> none(window.size(), 0);
+  return Bps::estimate(window, none, none);
+}
+
 // Ambiguity and unwrap step of one window of PHASES 8, in every format
 void check_unwrap(const std::vector<int64_t>& window, int64_t u, const int64_t expected[4],
                   bool expected_ambiguous, const char* what) {
   const char* names[4] = {"BPSK", "QPSK", "8-QAM", "16-QAM"};
   char label[160];
-  const Bps::Estimate e = Bps::estimate(window);
+  const Bps::Estimate e = plain_estimate(window);
   std::snprintf(label, sizeof label, "%s, ambiguous", what);
   check(e.ambiguous == expected_ambiguous, label, expected_ambiguous, e.ambiguous);
   for (int format = 0; format < 4; ++format) {
@@ -983,7 +989,7 @@ std::vector<Cplx> inner_points(int count, int64_t turn, unsigned seed) {
 void test_bps_ties() {
   // Estimate and unwrap alone
   std::vector<int64_t> window = {90, 40, 70, 95, 100, 40, 75, 120};
-  const Bps::Estimate tie = Bps::estimate(window);
+  const Bps::Estimate tie = plain_estimate(window);
   check(tie.best == 1, "lowest b of a tie", 1, tie.best);
   const int64_t to_partner[4] = {1, 1, 5, 1};
   check_unwrap(window, 4, to_partner, true, "exact tie at b 1 and 5");
@@ -1004,7 +1010,7 @@ void test_bps_ties() {
   window = {90, 80, 51, 95, 100, 70, 34, 120};
   const int64_t below[4] = {6, 6, 2, 6};
   check_unwrap(window, 4, below, true, "tie at b 6 and 2");
-  const Bps::Estimate past = Bps::estimate(window);
+  const Bps::Estimate past = plain_estimate(window);
   check(past.best == 6, "smallest value past the middle", 6, past.best);
 
   // A zero window only ties with a zero partner
@@ -1079,6 +1085,437 @@ void test_bps_no_slip() {
   check(bps.unwrapped(0) == 4 && bps.unwrapped(1) == 4, "unwrap held on the grid", 4,
         bps.unwrapped(0));
   for (int k = 0; k < 16; ++k) check_point(s[1][k], grid[1][k], "grid kept");
+}
+
+// OUTER-PAIR TWIN
+void test_bps_pair_flags() {
+  const int a = Bps::PAIR_A, b = Bps::PAIR_B;
+  check(Bps::pairs_of(FMT_8QAM, 128, {384, 128}) == a, "pair A at (3L, L)", a,
+        Bps::pairs_of(FMT_8QAM, 128, {384, 128}));
+  check(Bps::pairs_of(FMT_8QAM, 128, {-384, -128}) == a, "pair A at (-3L, -L)", a,
+        Bps::pairs_of(FMT_8QAM, 128, {-384, -128}));
+  check(Bps::pairs_of(FMT_8QAM, 128, {384, -128}) == b, "pair B at (3L, -L)", b,
+        Bps::pairs_of(FMT_8QAM, 128, {384, -128}));
+  check(Bps::pairs_of(FMT_8QAM, 128, {-384, 128}) == b, "pair B at (-3L, L)", b,
+        Bps::pairs_of(FMT_8QAM, 128, {-384, 128}));
+  check(Bps::pairs_of(FMT_8QAM, 128, {128, 128}) == 0 &&
+            Bps::pairs_of(FMT_8QAM, 128, {-128, 128}) == 0,
+        "no pair at inner points", 0, Bps::pairs_of(FMT_8QAM, 128, {128, 128}));
+  check(Bps::pairs_of(FMT_8QAM, 64, {192, -64}) == b &&
+            Bps::pairs_of(FMT_8QAM, 64, {384, 128}) == 0,
+        "pair follows the level", b, Bps::pairs_of(FMT_8QAM, 64, {192, -64}));
+  for (int format : {FMT_BPSK, FMT_QPSK, FMT_16QAM}) {
+    check(Bps::pairs_of(format, 128, {384, 128}) == 0 &&
+              Bps::pairs_of(format, 128, {-384, 128}) == 0,
+          "no pair outside DP-8-QAM", 0, Bps::pairs_of(format, 128, {384, 128}));
+  }
+
+  const int twin[3][3] = {{8, 1, 1}, {16, 3, 2}, {32, 6, 4}};
+  for (const auto& row : twin) {
+    check(Bps::twin_near(row[0]) == row[1], "TWIN_NEAR", row[1], Bps::twin_near(row[0]));
+    check(Bps::twin_step(row[0]) == row[2], "TWIN_STEP", row[2], Bps::twin_step(row[0]));
+  }
+}
+
+// Window with its best value at bh, its partner far off, and the given values at t1 and t2 of
+// the given pair
+std::vector<int64_t> twin_window(int phases, int best, int pair, int64_t at_t1, int64_t at_t2) {
+  const int side = pair == Bps::PAIR_B ? 1 : -1;
+  const int near = Bps::twin_near(phases);
+  std::vector<int64_t> window(phases, 400);
+  window[best] = 100;
+  window[mod(best - side * near, phases)] = at_t1;
+  window[mod(best - side * (near + 1), phases)] = at_t2;
+  return window;
+}
+
+std::vector<int> flags_at(int phases, int b, int flags) {
+  std::vector<int> pairs(phases, 0);
+  pairs[b] = flags;
+  return pairs;
+}
+
+// Inner decisions of a window, the given count at bh and all sixteen symbols elsewhere
+std::vector<int> inner_at(int phases, int best, int count) {
+  std::vector<int> inner(phases, 16);
+  inner[best] = count;
+  return inner;
+}
+
+struct TwinCase {
+  int phases;
+  int best;
+  int pair;
+  bool far;  // W[t2] < W[t1]
+  int64_t u;
+  int64_t expected;
+};
+
+void test_bps_twin() {
+  const int A = Bps::PAIR_A, B = Bps::PAIR_B;
+  // Pair B at bh 2, 5 and 20 has t1 1, 2 and 14. Pair A at bh 6, 14 and 28 has t1 7, 1 and 2.
+  const TwinCase cases[] = {
+      // PHASES 8, TWIN_NEAR 1, TWIN_STEP 1
+      {8, 2, B, false, 2, 2},     // e 0
+      {8, 2, B, false, 3, 2},     // e -1
+      {8, 2, B, false, 1, 1},     // e 1, at t1
+      {8, 2, B, true, 1, 1},      // e 1, t2 beyond u
+      {8, 2, B, false, 0, 1},     // e 2
+      {8, 2, B, true, 0, 0},      // e 2, at t2
+      {8, 2, B, false, 31, 1},    // e 3
+      {8, 2, B, true, 31, 0},     // e 3
+      {8, 2, B, false, 30, 26},   // e -4
+      {8, 6, A, false, 6, 6},     // e 0
+      {8, 6, A, false, 5, 6},     // e -1
+      {8, 6, A, false, 7, 7},     // e 1, at t1
+      {8, 6, A, true, 7, 7},      // e 1, t2 beyond u
+      {8, 6, A, false, 8, 7},     // e 2
+      {8, 6, A, true, 8, 8},      // e 2, at t2
+      // PHASES 16, TWIN_NEAR 3, TWIN_STEP 2
+      {16, 5, B, false, 6, 5},    // e -1
+      {16, 5, B, false, 4, 5},    // e 1
+      {16, 5, B, false, 3, 3},    // e 2, t1 beyond u
+      {16, 5, B, true, 3, 3},     // e 2, t2 beyond u
+      {16, 5, B, false, 2, 2},    // e 3, at t1
+      {16, 5, B, true, 2, 2},     // e 3, t2 beyond u
+      {16, 5, B, false, 1, 2},    // e 4
+      {16, 5, B, true, 1, 1},     // e 4, at t2
+      {16, 5, B, false, 62, 2},   // e 7
+      {16, 5, B, true, 62, 1},    // e 7
+      {16, 5, B, false, 61, 53},  // e -8
+      {16, 14, A, false, 15, 14}, // e 1
+      {16, 14, A, false, 16, 16}, // e 2
+      {16, 14, A, false, 18, 17}, // e 4
+      {16, 14, A, true, 18, 18},  // e 4, at t2
+      {16, 14, A, false, 21, 17}, // e 7
+      {16, 14, A, true, 21, 18},  // e 7
+      // PHASES 32, TWIN_NEAR 6, TWIN_STEP 4
+      {32, 20, B, false, 17, 20},   // e 3
+      {32, 20, B, false, 16, 16},   // e 4, t1 beyond u
+      {32, 20, B, true, 15, 15},    // e 5, t2 beyond u
+      {32, 20, B, false, 14, 14},   // e 6, at t1
+      {32, 20, B, true, 14, 14},    // e 6, t2 beyond u
+      {32, 20, B, false, 13, 14},   // e 7
+      {32, 20, B, true, 13, 13},    // e 7, at t2
+      {32, 20, B, false, 5, 14},    // e 15
+      {32, 20, B, true, 5, 13},     // e 15
+      {32, 20, B, false, 4, 116},   // e -16
+      {32, 28, A, false, 125, 124}, // e 1
+      {32, 28, A, false, 97, 97},   // e 5, t1 beyond u
+      {32, 28, A, false, 99, 98},   // e 7
+      {32, 28, A, true, 99, 99},    // e 7, at t2
+      {32, 28, A, false, 100, 98},  // e 8
+      {32, 28, A, true, 100, 99},   // e 8
+  };
+  // The inner count at bh runs from 0 to TWIN_INNER over the cases
+  char label[160];
+  int count = 0;
+  for (const TwinCase& c : cases) {
+    const std::vector<int64_t> window =
+        twin_window(c.phases, c.best, c.pair, c.far ? 130 : 120, c.far ? 120 : 130);
+    const int inner = count++ % (Bps::TWIN_INNER + 1);
+    const Bps::Estimate e = Bps::estimate(window, flags_at(c.phases, c.best, c.pair),
+                                          inner_at(c.phases, c.best, inner));
+    std::snprintf(label, sizeof label, "PHASES %d, pair %c at bh %d, %s, I %d, from u %lld",
+                  c.phases, c.pair == A ? 'A' : 'B', c.best, c.far ? "bt t2" : "bt t1", inner,
+                  static_cast<long long>(c.u));
+    check(e.best == c.best && !e.ambiguous && e.one_pair && e.pair_b == (c.pair == B) &&
+              e.twin_far == c.far,
+          label, c.best, e.best);
+    const int64_t seen = Bps::unwrap(FMT_8QAM, c.phases, c.u, e);
+    check(seen == c.expected, label, c.expected, seen);
+  }
+
+  // Equal values at t1 and t2 take t1
+  const std::vector<int> few = inner_at(16, 5, 0);
+  const Bps::Estimate level =
+      Bps::estimate(twin_window(16, 5, B, 120, 120), flags_at(16, 5, B), few);
+  check(!level.twin_far, "t1 on equal values", 0, level.twin_far);
+  check(Bps::unwrap(FMT_8QAM, 16, 1, level) == 2, "t1 on equal values, unwrap", 2,
+        Bps::unwrap(FMT_8QAM, 16, 1, level));
+
+  // Rule off: both pairs, none, a pair only away from bh, an ambiguous window, other formats.
+  // From u 1 at PHASES 16 one pair B at bh 5 would step to t1 2.
+  const std::vector<int64_t> window = twin_window(16, 5, B, 120, 130);
+  const Bps::Estimate both = Bps::estimate(window, flags_at(16, 5, A | B), few);
+  check(!both.one_pair && Bps::unwrap(FMT_8QAM, 16, 1, both) == 5, "both pairs at bh", 5,
+        Bps::unwrap(FMT_8QAM, 16, 1, both));
+  const Bps::Estimate none = Bps::estimate(window, flags_at(16, 5, 0), few);
+  check(!none.one_pair && Bps::unwrap(FMT_8QAM, 16, 1, none) == 5, "no pair at bh", 5,
+        Bps::unwrap(FMT_8QAM, 16, 1, none));
+  const Bps::Estimate away = Bps::estimate(window, flags_at(16, 2, B), few);
+  check(!away.one_pair && Bps::unwrap(FMT_8QAM, 16, 1, away) == 5, "pair at t1 only", 5,
+        Bps::unwrap(FMT_8QAM, 16, 1, away));
+
+  std::vector<int64_t> tied = window;
+  tied[13] = 150;
+  const Bps::Estimate ambiguous = Bps::estimate(tied, flags_at(16, 5, B), few);
+  check(ambiguous.ambiguous && ambiguous.one_pair, "ambiguous window with one pair", 1,
+        ambiguous.ambiguous);
+  check(Bps::unwrap(FMT_8QAM, 16, 1, ambiguous) == 61, "ambiguous window steps to the partner",
+        61, Bps::unwrap(FMT_8QAM, 16, 1, ambiguous));
+  tied[13] = 151;
+  const Bps::Estimate clear = Bps::estimate(tied, flags_at(16, 5, B), few);
+  check(!clear.ambiguous && Bps::unwrap(FMT_8QAM, 16, 1, clear) == 2,
+        "partner one beyond the margin takes the twin", 2, Bps::unwrap(FMT_8QAM, 16, 1, clear));
+
+  const Bps::Estimate one = Bps::estimate(window, flags_at(16, 5, B), few);
+  for (int format : {FMT_BPSK, FMT_QPSK, FMT_16QAM}) {
+    check(Bps::unwrap(format, 16, 1, one) == 5, "one pair ignored outside DP-8-QAM", 5,
+          Bps::unwrap(format, 16, 1, one));
+  }
+}
+
+// Every step from every bh and lap of u. With TWIN_INNER inner decisions at bh a step e below
+// TWIN_STEP goes to bh, one of K or more goes to bt, and u holds in between. One more inner
+// decision takes the first rule at every step.
+void test_bps_twin_sweep() {
+  int failures = 0;
+  int gate_failures = 0;
+  for (int phases : {8, 16, 32}) {
+    const int64_t modulus = 4 * phases;
+    for (int best = 0; best < phases; ++best) {
+      for (int pair : {Bps::PAIR_A, Bps::PAIR_B}) {
+        for (bool far : {false, true}) {
+          const int side = pair == Bps::PAIR_B ? 1 : -1;
+          const int twin = Bps::twin_near(phases) + (far ? 1 : 0);
+          const int64_t bt = mod(best - side * twin, phases);
+          const std::vector<int64_t> window =
+              twin_window(phases, best, pair, far ? 130 : 120, far ? 120 : 130);
+          const std::vector<int> pairs = flags_at(phases, best, pair);
+          const Bps::Estimate e =
+              Bps::estimate(window, pairs, inner_at(phases, best, Bps::TWIN_INNER));
+          const Bps::Estimate gated =
+              Bps::estimate(window, pairs, inner_at(phases, best, Bps::TWIN_INNER + 1));
+          for (int delta = -phases / 2; delta < phases / 2; ++delta) {
+            for (int lap = 0; lap < 4; ++lap) {
+              const int64_t u = mod(best - delta + lap * phases, modulus);
+              const int64_t seen = Bps::unwrap(FMT_8QAM, phases, u, e);
+              const int towards = side * delta;
+              int64_t moved = mod(seen - u, modulus);
+              if (moved >= 2 * phases) moved -= modulus;
+              bool ok = moved >= -phases / 2 && moved < phases / 2;
+              if (towards < Bps::twin_step(phases)) {
+                ok = ok && mod(seen, phases) == best;
+              } else if (towards >= twin) {
+                ok = ok && mod(seen, phases) == bt;
+              } else {
+                ok = ok && seen == u;
+              }
+              if (!ok) ++failures;
+              if (Bps::unwrap(FMT_8QAM, phases, u, gated) != mod(u + delta, modulus)) {
+                ++gate_failures;
+              }
+            }
+          }
+        }
+      }
+    }
+  }
+  check(failures == 0, "twin rule over every step", 0, failures);
+  check(gate_failures == 0, "first rule over every step past TWIN_INNER", 0, gate_failures);
+}
+
+// Pair B on X and pair A on Y
+const Cplx PAIR_SENT[2][2] = {{{384, -128}, {-384, 128}}, {{384, 128}, {-384, -128}}};
+
+// Outer pair B on X turned by the given table units and pair A on Y turned the other way, with
+// zeros in place of the first symbols of each sub-block. A zero is decided as (L, L) at every test
+// phase with the same distance, so it adds to I and lifts every window value alike.
+SymBlock pairs_and_zeros(int64_t turn, const std::vector<int>& zeros) {
+  const int syms = 8 * static_cast<int>(zeros.size());
+  SymBlock z(2, std::vector<Cplx>(syms));
+  for (int p = 0; p < 2; ++p) {
+    for (int k = 0; k < syms; ++k) {
+      const bool zero = k % 8 < zeros[k / 8];
+      z[p][k] = zero ? Cplx{0, 0} : rot(PAIR_SENT[p][k % 2], p == 0 ? turn : -turn, 12);
+    }
+  }
+  return z;
+}
+
+// Sixteen symbols of one outer pair turned by about 0.4 test phases from u = PHASES/2, with no
+// inner decisions or three in each sub-block. The image lies nearer a test phase, so bh is the
+// image, and the twin rule must hold u where the first rule alone steps to the image.
+void test_bps_twin_process() {
+  const int rows[3][3] = {{8, 26, 3}, {16, 13, 5}, {32, 6, 10}};  // PHASES, turn, bh of the image
+  char label[160];
+  for (const auto& row : rows) {
+    for (int zeros : {0, 3}) {
+      const int phases = row[0];
+      const int st = Bps::step(FMT_8QAM, phases);
+      const SymBlock z = pairs_and_zeros(row[1], {zeros, zeros});
+      char prefix[64];
+      std::snprintf(prefix, sizeof prefix, "PHASES %d, %d zeros a sub-block", phases, zeros);
+
+      // FIRST WINDOW BY HAND
+      std::vector<int64_t> window(phases, 0);
+      std::vector<int> pairs(phases, 0);
+      std::vector<int> inner(phases, 0);
+      for (int b = 0; b < phases; ++b) {
+        for (int k = 0; k < 8; ++k) {
+          const Cplx r = derot(z[0][k], mod((b - phases / 2) * st, 1024));
+          const Cplx decided = Demap::decide(FMT_8QAM, 128, r);
+          const int64_t dr = std::min<int64_t>(std::llabs(r.re - decided.re) >> 3, 31);
+          const int64_t di = std::min<int64_t>(std::llabs(r.im - decided.im) >> 3, 31);
+          window[b] += dr * dr + di * di;
+          pairs[b] |= Bps::pairs_of(FMT_8QAM, 128, decided);
+          if (std::llabs(decided.re) == 128) ++inner[b];
+        }
+      }
+      Bps::Estimate e = Bps::estimate(window, pairs, inner);
+      std::snprintf(label, sizeof label, "%s: image best, pair A there", prefix);
+      check(e.best == row[2] && !e.ambiguous && e.one_pair && !e.pair_b && inner[e.best] == zeros,
+            label, row[2], e.best);
+      e.one_pair = false;
+      const int64_t first_rule = Bps::unwrap(FMT_8QAM, phases, phases / 2, e);
+      std::snprintf(label, sizeof label, "%s: first rule alone steps to the image", prefix);
+      check(first_rule == row[2], label, row[2], first_rule);
+
+      // WHOLE BLOCK
+      Params params;
+      params.syms = 16;
+      params.phases = phases;
+      Config cfg;
+      cfg.format = FMT_8QAM;
+      Bps bps(params);
+      const std::vector<int64_t> phi(16, 0);
+      SymBlock s, d;
+      std::vector<std::vector<int64_t>> theta;
+      bps.process(cfg, z, phi, s, d, theta);
+      std::snprintf(label, sizeof label, "%s: one pair B held off its image", prefix);
+      check(bps.unwrapped(0) == phases / 2, label, phases / 2, bps.unwrapped(0));
+      std::snprintf(label, sizeof label, "%s: one pair A held off its image", prefix);
+      check(bps.unwrapped(1) == phases / 2, label, phases / 2, bps.unwrapped(1));
+      for (int p = 0; p < 2; ++p) {
+        for (int k = 0; k < 16; ++k) {
+          const Cplx expected = k % 8 < zeros ? Cplx{128, 128} : PAIR_SENT[p][k % 2];
+          check_point(d[p][k], expected, "outer pair decided as sent");
+        }
+      }
+    }
+  }
+
+  // Flags carried to the next block. A sub-block of zeros, then six zeros and two points (L, -3L),
+  // leave u at 8 on ambiguous windows. The second sub-block flags pair B at b 5 with six inner
+  // decisions, so a following block of pair B turned by 13 units has both pairs at bh 5 and takes
+  // the first rule. After a restart the same block holds u.
+  Params params;
+  params.syms = 16;
+  params.phases = 16;
+  Config cfg;
+  cfg.format = FMT_8QAM;
+  SymBlock first(2, std::vector<Cplx>(16, Cplx{0, 0}));
+  first[0][14] = first[0][15] = first[1][14] = first[1][15] = {128, -384};
+  SymBlock pair(2, std::vector<Cplx>(16));
+  for (int k = 0; k < 16; ++k) {
+    pair[0][k] = pair[1][k] = rot(k % 2 ? Cplx{-384, 128} : Cplx{384, -128}, 13, 12);
+  }
+  const std::vector<int64_t> phi(16, 0);
+  SymBlock s, d;
+  std::vector<std::vector<int64_t>> theta;
+  Bps bps(params);
+  bps.process(cfg, first, phi, s, d, theta);
+  check(bps.unwrapped(0) == 8, "u held on zeros and (L, -3L)", 8, bps.unwrapped(0));
+  bps.process(cfg, pair, phi, s, d, theta);
+  check(bps.unwrapped(0) == 5 && bps.unwrapped(1) == 5,
+        "pair B of the last block turns the rule off", 5, bps.unwrapped(0));
+  bps.process(cfg, first, phi, s, d, theta);
+  bps.restart();
+  bps.process(cfg, pair, phi, s, d, theta);
+  check(bps.unwrapped(0) == 8 && bps.unwrapped(1) == 8, "restart clears the pair flags", 8,
+        bps.unwrapped(0));
+}
+
+// INNER-POINT GATE
+struct GateCase {
+  std::vector<std::vector<int>> blocks;  // zeros in each sub-block of each block
+  bool restart;                          // before the last block
+  bool held;
+  const char* what;
+};
+
+void test_bps_twin_gate() {
+  const int A = Bps::PAIR_A, B = Bps::PAIR_B;
+  char label[160];
+
+  // One pair B at bh 5 of PHASES 16, from u 1. The rule steps to t1 2 and the first rule to 5.
+  // Every other test phase has sixteen inner decisions, so only I at bh can count.
+  const std::vector<int64_t> window = twin_window(16, 5, B, 120, 130);
+  for (int inner = 0; inner <= 16; ++inner) {
+    const Bps::Estimate e = Bps::estimate(window, flags_at(16, 5, B), inner_at(16, 5, inner));
+    const bool on = inner <= Bps::TWIN_INNER;
+    const int64_t seen = Bps::unwrap(FMT_8QAM, 16, 1, e);
+    std::snprintf(label, sizeof label, "I %d at bh, one pair", inner);
+    check(e.one_pair == on, label, on, e.one_pair);
+    std::snprintf(label, sizeof label, "I %d at bh, unwrap", inner);
+    check(seen == (on ? 2 : 5), label, on ? 2 : 5, seen);
+  }
+
+  // I 6 keeps the rule and I 7 takes the first rule, for pair A and at PHASES 8 and 32
+  const TwinCase rows[] = {
+      {8, 2, B, true, 0, 0},       // first rule 2
+      {8, 6, A, false, 8, 7},      // first rule 6
+      {32, 20, B, true, 5, 13},    // first rule 20
+      {32, 28, A, false, 100, 98}, // first rule 92
+  };
+  const int64_t first_rule[] = {2, 6, 20, 92};
+  for (int i = 0; i < 4; ++i) {
+    const TwinCase& c = rows[i];
+    const std::vector<int64_t> twins =
+        twin_window(c.phases, c.best, c.pair, c.far ? 130 : 120, c.far ? 120 : 130);
+    for (int inner : {Bps::TWIN_INNER, Bps::TWIN_INNER + 1}) {
+      const Bps::Estimate e = Bps::estimate(twins, flags_at(c.phases, c.best, c.pair),
+                                            inner_at(c.phases, c.best, inner));
+      const int64_t expected = inner <= Bps::TWIN_INNER ? c.expected : first_rule[i];
+      const int64_t seen = Bps::unwrap(FMT_8QAM, c.phases, c.u, e);
+      std::snprintf(label, sizeof label, "PHASES %d, pair %c at bh %d, I %d, from u %lld",
+                    c.phases, c.pair == A ? 'A' : 'B', c.best, inner,
+                    static_cast<long long>(c.u));
+      check(seen == expected, label, expected, seen);
+    }
+  }
+
+  // An ambiguous window keeps its own rule at any I
+  std::vector<int64_t> tied = window;
+  tied[13] = 150;
+  const Bps::Estimate ambiguous = Bps::estimate(tied, flags_at(16, 5, B), inner_at(16, 5, 7));
+  check(Bps::unwrap(FMT_8QAM, 16, 1, ambiguous) == 61, "ambiguous window with I 7", 61,
+        Bps::unwrap(FMT_8QAM, 16, 1, ambiguous));
+
+  // Whole blocks of one pair at PHASES 16 with zeros as inner decisions. A held window leaves
+  // u at 8, and a window past TWIN_INNER steps to the image, b 5 on X and b 11 on Y.
+  const GateCase cases[] = {
+      {{{3, 3}}, false, true, "I 3 and 3 over the two sub-blocks"},
+      {{{3, 4}}, false, false, "I 3 and 4 over the two sub-blocks"},
+      {{{4, 3}}, false, false, "I 4 and 3 over the two sub-blocks"},
+      {{{6, 0}}, false, true, "I 6 and 0 over the two sub-blocks"},
+      {{{0, 6}}, false, true, "I 0 and 6 over the two sub-blocks"},
+      {{{0, 7}}, false, false, "I 0 and 7 over the two sub-blocks"},
+      {{{3}, {3}}, false, true, "I 3 carried to the next block's 3"},
+      {{{4}, {3}}, false, false, "I 4 carried to the next block's 3"},
+      {{{4}, {3}}, true, true, "I 4 cleared by a restart before the next block's 3"},
+      {{{5, 1}, {5, 1}}, false, true, "I of the last sub-block only carried"},
+  };
+  for (const GateCase& c : cases) {
+    Params params;
+    params.syms = 8 * static_cast<int>(c.blocks[0].size());
+    params.phases = 16;
+    Config cfg;
+    cfg.format = FMT_8QAM;
+    Bps bps(params);
+    const std::vector<int64_t> phi(params.syms, 0);
+    SymBlock s, d;
+    std::vector<std::vector<int64_t>> theta;
+    for (size_t n = 0; n < c.blocks.size(); ++n) {
+      if (c.restart && n + 1 == c.blocks.size()) bps.restart();
+      bps.process(cfg, pairs_and_zeros(13, c.blocks[n]), phi, s, d, theta);
+    }
+    const int64_t x = c.held ? 8 : 5;
+    const int64_t y = c.held ? 8 : 11;
+    std::snprintf(label, sizeof label, "%s, %s", c.what, c.held ? "held" : "to the image");
+    check(bps.unwrapped(0) == x && bps.unwrapped(1) == y, label, x, bps.unwrapped(0));
+  }
 }
 
 // CORDIC AGAINST ATAN2
@@ -1716,6 +2153,11 @@ int main() {
   test_bps();
   test_bps_ties();
   test_bps_no_slip();
+  test_bps_pair_flags();
+  test_bps_twin();
+  test_bps_twin_sweep();
+  test_bps_twin_process();
+  test_bps_twin_gate();
   test_cordic();
   test_chain();
   test_frame_lag();
