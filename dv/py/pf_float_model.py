@@ -15,6 +15,8 @@ INNER_PAIR = 8  # |v|^2 bound of two DP-8-QAM inner points over level^4, twice t
 RING_BOUNDS = (6, 14)  # DP-16-QAM |y|^2 bounds over level^2 of the inner and the outer ring
 QAM8_HELD_BLOCKS = 64  # DP-8-QAM estimate held at zero over the first blocks
 TIE_MARGIN = 0.5  # a window is ambiguous when its partner is within this fraction of its best
+PAIR_A, PAIR_B = 1, 2  # DP-8-QAM outer pairs (3L, L), (-3L, -L) and (3L, -L), (-3L, L)
+TWIN_INNER = 6  # most inner decisions of a window at its best test phase for the twin rule
 
 HUNT, VERIFY, LOCKED = range(3)
 MAX_UPDATES = 4095  # the count of updates formed saturates here
@@ -122,8 +124,28 @@ def step(cfg, radial):
     return (1.5 if half else 1.0) * 2.0 ** -mu
 
 
-def unwrap_step(u, window, fmt, phases):
-    """Unwrapped test phase after one window, modulo 4*phases."""
+def pair_flags(d, fmt, level):
+    """Outer pairs of DP-8-QAM decisions, PAIR_A or PAIR_B, and 0 for every other point."""
+    if fmt != "8qam":
+        return np.zeros(d.shape, int)
+    outer = np.abs(d.real) > 2 * level
+    same_sign = (d.real < 0) == (d.imag < 0)
+    return np.where(outer, np.where(same_sign, PAIR_A, PAIR_B), 0)
+
+
+def twin_near(phases):
+    """Test phases from a test phase to the nearer of the two around its twin."""
+    return 13 * phases // 64
+
+
+def twin_step(phases):
+    """Least step towards the image at which the twin lies nearer u than the best test phase."""
+    return 13 * phases // 128 + 1
+
+
+def unwrap_step(u, window, fmt, phases, pairs=None, inner=None):
+    """Unwrapped test phase after one window, modulo 4*phases, with the window's pair flags and
+    inner decision counts at each test phase (None for a window without them)."""
     best = int(np.argmin(window))
     partner = (best + phases // 2) % phases
     ambiguous = window[partner] - window[best] <= window[best] * TIE_MARGIN
@@ -133,6 +155,20 @@ def unwrap_step(u, window, fmt, phases):
     delta = (best - u) % span
     if delta >= span // 2:
         delta -= span
+
+    # One DP-8-QAM outer pair with few inner points fits as well at its image, 2*atan(1/3) away.
+    # When the twin of the best test phase lies nearer u, the window steps to the better of the
+    # two test phases around the twin, and holds u rather than step past it.
+    flags = 0 if pairs is None else pairs[best]
+    few_inner = inner is None or inner[best] <= TWIN_INNER
+    if fmt == "8qam" and not ambiguous and flags in (PAIR_A, PAIR_B) and few_inner:
+        side = 1 if flags == PAIR_B else -1
+        near = twin_near(phases)
+        t1 = (best - side * near) % phases
+        t2 = (best - side * (near + 1)) % phases
+        twin = near + 1 if window[t2] < window[t1] else near
+        if side * delta >= twin_step(phases):
+            delta = delta - side * twin if side * delta >= twin else 0
     return (u + delta) % (4 * phases)
 
 
@@ -266,6 +302,8 @@ class Receiver:
         test = (np.arange(cfg.phases) - cfg.phases // 2) * cfg.symmetry / cfg.phases
         self.test_phasors = np.exp(-1j * test)
         self.previous_distance = np.zeros((2, cfg.phases))
+        self.previous_pairs = np.zeros((2, cfg.phases), int)
+        self.previous_inner = np.zeros((2, cfg.phases), int)
         self.unwrap = np.full(2, cfg.phases // 2)
         self.adapted = np.arange(cfg.adapt_syms) * cfg.syms // cfg.adapt_syms
         self.lock = PilotLock(cfg.pilot_period) if cfg.pilot_period else None
@@ -329,15 +367,30 @@ class Receiver:
         cfg = self.cfg
         steps = 4 * cfg.phases
         trial = z[:, :, None] * self.test_phasors                  # (pol, symbol, phase)
-        distance = np.abs(trial - decide(trial, cfg.format, cfg.sym_level)) ** 2
+        decisions = decide(trial, cfg.format, cfg.sym_level)
+        distance = np.abs(trial - decisions) ** 2
         subs = distance.reshape(2, -1, cfg.sub_syms, cfg.phases).sum(axis=2)
         sums = np.concatenate([self.previous_distance[:, None], subs], axis=1)
         sums = sums[:, :-1] + sums[:, 1:]
         self.previous_distance = subs[:, -1]
+
+        flags = pair_flags(decisions, cfg.format, cfg.sym_level)
+        sub_pairs = np.bitwise_or.reduce(flags.reshape(2, -1, cfg.sub_syms, cfg.phases), axis=2)
+        pairs = np.concatenate([self.previous_pairs[:, None], sub_pairs], axis=1)
+        pairs = pairs[:, :-1] | pairs[:, 1:]
+        self.previous_pairs = sub_pairs[:, -1]
+
+        inner_decisions = np.abs(decisions.real) == cfg.sym_level
+        sub_inner = inner_decisions.reshape(2, -1, cfg.sub_syms, cfg.phases).sum(axis=2)
+        inner = np.concatenate([self.previous_inner[:, None], sub_inner], axis=1)
+        inner = inner[:, :-1] + inner[:, 1:]
+        self.previous_inner = sub_inner[:, -1]
+
         angle = np.empty(z.shape)
         for pol in range(2):
             for j, window in enumerate(sums[pol]):
-                self.unwrap[pol] = unwrap_step(self.unwrap[pol], window, cfg.format, cfg.phases)
+                self.unwrap[pol] = unwrap_step(self.unwrap[pol], window, cfg.format, cfg.phases, pairs[pol, j],
+                                               inner[pol, j])
                 unwrapped = (self.unwrap[pol] - cfg.phases // 2) % steps
                 angle[pol, j * cfg.sub_syms:(j + 1) * cfg.sub_syms] = unwrapped * cfg.symmetry / cfg.phases
         return z * np.exp(-1j * angle), angle

@@ -355,6 +355,209 @@ grid = (np.arange(16) % 4 * 256 - 384) + 128j * generator.choice([-1, 1], 16)
 (u_inner, _), (u_grid, s) = search([inner, grid])
 check("inner points then the grid: no half-turn slip", u_inner == [4, 4] and u_grid == [4, 4] and np.allclose(s[1], grid))
 
+# OUTER-PAIR TWIN
+A, B = model.PAIR_A, model.PAIR_B
+grid_points = np.array([384 + 128j, -384 - 128j, 384 - 128j, -384 + 128j, 128 + 128j, -128 - 128j])
+check("8qam pair flags", list(model.pair_flags(grid_points, "8qam", 128)) == [A, A, B, B, 0, 0])
+check("8qam pair flags follow the level", list(model.pair_flags(grid_points / 2, "8qam", 64)) == [A, A, B, B, 0, 0])
+check("no pair flags outside 8qam",
+      not any(np.any(model.pair_flags(grid_points, fmt, 128)) for fmt in ("bpsk", "qpsk", "16qam")))
+check("TWIN_NEAR and TWIN_STEP at PHASES 8, 16 and 32",
+      [(model.twin_near(p), model.twin_step(p)) for p in (8, 16, 32)] == [(1, 1), (3, 2), (6, 4)])
+
+
+def twin_window(phases, best, pair, at_t1=120, at_t2=130):
+    """Best value at bh, the partner far off, and the given values at t1 and t2 of the pair."""
+    side = 1 if pair == B else -1
+    near = model.twin_near(phases)
+    window = np.full(phases, 400.0)
+    window[best] = 100
+    window[(best - side * near) % phases] = at_t1
+    window[(best - side * (near + 1)) % phases] = at_t2
+    return window
+
+
+def flags_at(phases, b, flags):
+    pairs = np.zeros(phases, int)
+    pairs[b] = flags
+    return pairs
+
+
+def inner_at(phases, best, count):
+    """Inner decisions of a window, the given count at bh and all sixteen symbols elsewhere."""
+    inner = np.full(phases, 16)
+    inner[best] = count
+    return inner
+
+
+def twin_unwrap(phases, best, pair, far, u, fmt="8qam", inner=0):
+    window = twin_window(phases, best, pair, *((130, 120) if far else (120, 130)))
+    return int(model.unwrap_step(u, window, fmt, phases, flags_at(phases, best, pair), inner_at(phases, best, inner)))
+
+
+# (PHASES, bh, pair, bt is t2, u, expected). Pair B at bh 2 and 5 has t1 1 and 2, pair A at bh 6
+# and 14 has t1 7 and 1.
+twin_cases = [
+    (8, 2, B, False, 2, 2), (8, 2, B, False, 3, 2), (8, 2, B, False, 1, 1), (8, 2, B, True, 1, 1),
+    (8, 2, B, False, 0, 1), (8, 2, B, True, 0, 0), (8, 2, B, False, 31, 1), (8, 2, B, True, 31, 0),
+    (8, 2, B, False, 30, 26), (8, 6, A, False, 6, 6), (8, 6, A, False, 5, 6), (8, 6, A, False, 7, 7),
+    (8, 6, A, True, 7, 7), (8, 6, A, False, 8, 7), (8, 6, A, True, 8, 8),
+    (16, 5, B, False, 6, 5), (16, 5, B, False, 4, 5), (16, 5, B, False, 3, 3), (16, 5, B, True, 3, 3),
+    (16, 5, B, False, 2, 2), (16, 5, B, True, 2, 2), (16, 5, B, False, 1, 2), (16, 5, B, True, 1, 1),
+    (16, 5, B, False, 62, 2), (16, 5, B, True, 62, 1), (16, 5, B, False, 61, 53),
+    (16, 14, A, False, 15, 14), (16, 14, A, False, 16, 16), (16, 14, A, False, 18, 17),
+    (16, 14, A, True, 18, 18), (16, 14, A, False, 21, 17), (16, 14, A, True, 21, 18),
+]
+# The inner count at bh runs from 0 to TWIN_INNER over the cases
+for n, (phases, best, pair, far, u, expected) in enumerate(twin_cases):
+    inner = n % (model.TWIN_INNER + 1)
+    seen = twin_unwrap(phases, best, pair, far, u, inner=inner)
+    check(f"PHASES {phases}, pair {'A' if pair == A else 'B'} at bh {best}, bt {'t2' if far else 't1'}, "
+          f"I {inner}, from u {u}: {expected}", seen == expected)
+
+
+def twin_sweep(phases, inner):
+    """Every step from every bh and lap of u. With at most TWIN_INNER inner decisions at bh a step
+    goes to bh below TWIN_STEP, to bt from K and holds u between, and with more it takes the first
+    rule."""
+    for best in range(phases):
+        for pair in (A, B):
+            for far in (False, True):
+                side = 1 if pair == B else -1
+                twin = model.twin_near(phases) + (1 if far else 0)
+                for delta in range(-phases // 2, phases // 2):
+                    for lap in range(4):
+                        u = (best - delta + lap * phases) % (4 * phases)
+                        seen = twin_unwrap(phases, best, pair, far, u, inner=inner)
+                        moved = (seen - u + 2 * phases) % (4 * phases) - 2 * phases
+                        if inner > model.TWIN_INNER or side * delta < model.twin_step(phases):
+                            target = best
+                        elif side * delta >= twin:
+                            target = (best - side * twin) % phases
+                        else:
+                            target = None
+                        if inner > model.TWIN_INNER and moved != delta:
+                            return False
+                        if not -phases // 2 <= moved < phases // 2:
+                            return False
+                        if (seen != u) if target is None else (seen % phases != target):
+                            return False
+    return True
+
+
+check("twin rule over every step at PHASES 8, 16 and 32", all(twin_sweep(p, model.TWIN_INNER) for p in (8, 16, 32)))
+check("first rule over every step past TWIN_INNER", all(twin_sweep(p, model.TWIN_INNER + 1) for p in (8, 16, 32)))
+
+window = twin_window(16, 5, B)
+few = inner_at(16, 5, 0)
+level_twins = twin_window(16, 5, B, 120, 120)
+check("t1 on equal values", int(model.unwrap_step(1, level_twins, "8qam", 16, flags_at(16, 5, B), few)) == 2)
+check("rule off with both pairs at bh", int(model.unwrap_step(1, window, "8qam", 16, flags_at(16, 5, A | B), few)) == 5)
+check("rule off with no pair at bh", int(model.unwrap_step(1, window, "8qam", 16, flags_at(16, 5, 0), few)) == 5
+      and int(model.unwrap_step(1, window, "8qam", 16)) == 5)
+check("rule off with a pair at t1 only", int(model.unwrap_step(1, window, "8qam", 16, flags_at(16, 2, B), few)) == 5)
+tied = window.copy()
+tied[13] = 150
+check("ambiguous window with one pair steps to the partner",
+      int(model.unwrap_step(1, tied, "8qam", 16, flags_at(16, 5, B), few)) == 61)
+tied[13] = 150.001
+check("partner just beyond the margin takes the twin",
+      int(model.unwrap_step(1, tied, "8qam", 16, flags_at(16, 5, B), few)) == 2)
+check("one pair ignored outside 8qam", [twin_unwrap(16, 5, B, False, 1, fmt) for fmt in model.FORMATS] == [5, 5, 2, 5])
+
+PAIR_SENT = np.array([[384 - 128j, -384 + 128j], [384 + 128j, -384 - 128j]])  # pair B on X, pair A on Y
+
+
+def pairs_and_zeros(phases, zeros):
+    """One outer pair turned by 0.4 test phases, the other way on Y, with zeros in place of the
+    first symbols of each sub-block. A zero is decided as (L, L) at every test phase with the same
+    distance, so it adds to I and lifts every window value alike."""
+    sent = np.tile(PAIR_SENT, 4 * len(zeros))
+    z = sent * np.exp(0.4j * np.pi / phases * np.array([[1], [-1]]))
+    zero = np.concatenate([np.arange(8) < n for n in zeros])
+    z[:, zero] = 0
+    sent[:, zero] = 128 + 128j
+    return z, sent
+
+
+# Sixteen symbols of one outer pair turned by 0.4 test phases from u = PHASES/2, with no inner
+# decisions or three in each sub-block. The image lies nearer a test phase, so bh is the image,
+# and the twin rule must hold u where the first rule alone steps to the image.
+for phases, image in ((8, 3), (16, 5)):
+    for zeros in (0, 3):
+        receiver = model.Receiver(model.Settings(format="8qam", syms=16, phases=phases))
+        z, sent = pairs_and_zeros(phases, [zeros, zeros])
+        trial = z[0, :8, None] * receiver.test_phasors
+        decisions = model.decide(trial, "8qam", 128)
+        window = np.sum(np.abs(trial - decisions) ** 2, axis=0)
+        pairs = np.bitwise_or.reduce(model.pair_flags(decisions, "8qam", 128), axis=0)
+        inner = np.sum(np.abs(decisions.real) == 128, axis=0)
+        name = f"PHASES {phases}, {zeros} zeros a sub-block"
+        check(f"{name}: pair A at the image, bh {image}",
+              np.argmin(window) == image and pairs[image] == A and inner[image] == zeros)
+        check(f"{name}: first rule alone steps to the image",
+              model.unwrap_step(phases // 2, window, "8qam", phases) == image)
+        s, _ = receiver.bps(z)
+        check(f"{name}: one outer pair held off its image", list(receiver.unwrap) == [phases // 2] * 2
+              and np.array_equal(model.decide(s, "8qam", 128), sent))
+
+# A sub-block of zeros, then six zeros and two points (L, -3L), leave u at 8 on ambiguous windows.
+# The second sub-block flags pair B at b 5 with six inner decisions, so a following block of pair B
+# turned by 0.4 test phases has both pairs at bh 5 and takes the first rule. A fresh receiver holds
+# u on the same block.
+first_block = np.zeros((2, 16), complex)
+first_block[:, 14:] = 128 - 384j
+pair_block = np.tile([384 - 128j, -384 + 128j], (2, 8)) * np.exp(0.4j * np.pi / 16)
+receiver = model.Receiver(model.Settings(format="8qam", syms=16, phases=16))
+receiver.bps(first_block)
+held = list(receiver.unwrap)
+receiver.bps(pair_block)
+fresh = model.Receiver(model.Settings(format="8qam", syms=16, phases=16))
+fresh.bps(pair_block)
+check("pair flags carried to the next block", held == [8, 8] and list(receiver.unwrap) == [5, 5]
+      and list(fresh.unwrap) == [8, 8])
+
+# INNER-POINT GATE
+# One pair B at bh 5 of PHASES 16, from u 1. The rule steps to t1 2 and the first rule to 5. Every
+# other test phase has sixteen inner decisions, so only I at bh can count.
+check("I 0 to 6 at bh keeps the rule, I 7 to 16 takes the first rule",
+      [twin_unwrap(16, 5, B, False, 1, inner=n) for n in range(17)] == [2] * 7 + [5] * 10)
+# (PHASES, bh, pair, bt is t2, u, with the rule, with the first rule)
+gate_rows = [(8, 2, B, True, 0, 0, 2), (8, 6, A, False, 8, 7, 6), (32, 20, B, True, 5, 13, 20),
+             (32, 28, A, False, 100, 98, 92)]
+for phases, best, pair, far, u, on, off in gate_rows:
+    check(f"PHASES {phases}, pair {'A' if pair == A else 'B'} at bh {best}, from u {u}: I 6 to {on}, I 7 to {off}",
+          [twin_unwrap(phases, best, pair, far, u, inner=n) for n in (6, 7)] == [on, off])
+tied = window.copy()
+tied[13] = 150
+check("ambiguous window with I 7",
+      int(model.unwrap_step(1, tied, "8qam", 16, flags_at(16, 5, B), inner_at(16, 5, 7))) == 61)
+
+# Whole blocks of one pair at PHASES 16 with zeros as inner decisions. A held window leaves u at
+# 8, and a window past TWIN_INNER steps to the image, b 5 on X and b 11 on Y. Each case lists the
+# zeros in each sub-block of each block, whether the receiver restarts before the last block, and
+# whether u is held.
+gate_cases = [
+    ("I 3 and 3 over the two sub-blocks", [[3, 3]], False, True),
+    ("I 3 and 4 over the two sub-blocks", [[3, 4]], False, False),
+    ("I 4 and 3 over the two sub-blocks", [[4, 3]], False, False),
+    ("I 6 and 0 over the two sub-blocks", [[6, 0]], False, True),
+    ("I 0 and 6 over the two sub-blocks", [[0, 6]], False, True),
+    ("I 0 and 7 over the two sub-blocks", [[0, 7]], False, False),
+    ("I 3 carried to the next block's 3", [[3], [3]], False, True),
+    ("I 4 carried to the next block's 3", [[4], [3]], False, False),
+    ("I 4 cleared by a restart before the next block's 3", [[4], [3]], True, True),
+    ("I of the last sub-block only carried", [[5, 1], [5, 1]], False, True),
+]
+for name, blocks, restart, held in gate_cases:
+    settings = model.Settings(format="8qam", syms=8 * len(blocks[0]), phases=16)
+    receiver = model.Receiver(settings)
+    for n, zeros in enumerate(blocks):
+        if restart and n == len(blocks) - 1:
+            receiver = model.Receiver(settings)
+        receiver.bps(pairs_and_zeros(16, zeros)[0])
+    check(f"{name}, {'held' if held else 'to the image'}", list(receiver.unwrap) == ([8, 8] if held else [5, 11]))
+
 # LABELS AGAINST THE GENERATOR
 for fmt in model.FORMATS:
     k = channel.BITS_PER_SYMBOL[fmt]
