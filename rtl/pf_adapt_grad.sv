@@ -5,7 +5,7 @@
 module pf_adapt_grad
   import pf_pkg::*;
 #(
-    parameter bit INVERT = 1'b0,  // hold the window register complemented
+    parameter bit INVERT = 1'b0,  // hold the window registers complemented
     // Derived; do not override.
     parameter int unsigned CONTRIB_W = CMA_ERR_W + SAMPLE_W + $clog2(2 * ADAPT_SYMS)
 ) (
@@ -47,19 +47,35 @@ module pf_adapt_grad
   end
 
   // OPERANDS
-  // Each filter keeps its own copy of its error and window registers, so
-  // that the products start at a register inside the module. The two
-  // filters of one input see the same window, and synthesis joined their
-  // registers into one with twice the load. One of the two therefore holds
-  // the complement and inverts it back at its products, which keeps the
-  // registers apart and each with its own buffer tree.
+  // Each filter keeps its own error and window registers, so that the
+  // products start at a register inside the module. The window is held twice,
+  // once for the products with err.re and once for those with err.im, so that
+  // each register drives half the products. Synthesis joins equal registers,
+  // even those of the other filter of the same input, so each copy is cleared
+  // while its own error part is zero. That leaves its products at zero and
+  // makes every copy depend on its own filter's error. The two filters of one
+  // input also hold the window with opposite polarity (INVERT).
+  localparam int unsigned PARTS = 2;  // error parts, each with a window copy
+  localparam int unsigned PART_RE = 0;
+  localparam int unsigned PART_IM = 1;
+
+  typedef csample_t [ADAPT_SYMS-1:0][TAPS-1:0] window_t;
+
   cerr_t [ADAPT_SYMS-1:0] err_q;
-  csample_t [ADAPT_SYMS-1:0][TAPS-1:0] window_q;
-  csample_t [ADAPT_SYMS-1:0][TAPS-1:0] window;
+  window_t [PARTS-1:0] window_cleared;  // by error part
+  window_t [PARTS-1:0] window_q;
+  window_t [PARTS-1:0] window;
+
+  always_comb begin
+    for (int s = 0; s < ADAPT_SYMS; s++) begin
+      window_cleared[PART_RE][s] = (err[s].re == '0) ? '0 : window_i[s];
+      window_cleared[PART_IM][s] = (err[s].im == '0) ? '0 : window_i[s];
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     err_q    <= err;
-    window_q <= INVERT ? ~window_i : window_i;
+    window_q <= INVERT ? ~window_cleared : window_cleared;
   end
 
   assign window = INVERT ? ~window_q : window_q;
@@ -76,10 +92,10 @@ module pf_adapt_grad
   always_ff @(posedge clk_i) begin
     for (int s = 0; s < ADAPT_SYMS; s++) begin
       for (int t = 0; t < TAPS; t++) begin
-        prod_rr_q[s][t] <= split_product(err_q[s].re, window[s][t].re);
-        prod_ii_q[s][t] <= split_product(err_q[s].im, window[s][t].im);
-        prod_ir_q[s][t] <= split_product(err_q[s].im, window[s][t].re);
-        prod_ri_q[s][t] <= split_product(err_q[s].re, window[s][t].im);
+        prod_rr_q[s][t] <= split_product(err_q[s].re, window[PART_RE][s][t].re);
+        prod_ri_q[s][t] <= split_product(err_q[s].re, window[PART_RE][s][t].im);
+        prod_ii_q[s][t] <= split_product(err_q[s].im, window[PART_IM][s][t].im);
+        prod_ir_q[s][t] <= split_product(err_q[s].im, window[PART_IM][s][t].re);
       end
     end
   end

@@ -41,8 +41,7 @@ module pf_ingress
   logic      [ CONTEXTS-1:0][     PTR_W-1:0] rd_ptr_d;
   logic      [ CONTEXTS-1:0][LEVEL_BITS-1:0] level_q;
   logic      [ CONTEXTS-1:0][LEVEL_BITS-1:0] level_d;
-  logic      [ CONTEXTS-1:0][     SEQ_W-1:0] next_seq_q;  // number of the next accepted beat
-  logic      [ CONTEXTS-1:0][     SEQ_W-1:0] next_seq_d;
+  logic      [ CONTEXTS-1:0][     SEQ_W-1:0] next_seq;  // number of the next accepted beat
   logic      [ CONTEXTS-1:0][     SEQ_W-1:0] head_seq_q;
   logic      [ CONTEXTS-1:0][     SEQ_W-1:0] head_seq_d;
   logic      [ CONTEXTS-1:0][     SEQ_W-1:0] head_next_q;  // head_seq_q + 1
@@ -89,23 +88,26 @@ module pf_ingress
   // POINTERS AND LEVELS
   // A flush drops what was queued at the start of the cycle. A beat written in
   // the same cycle stays, because it lands at the write pointer. A full FIFO
-  // that pops and takes a beat in one cycle stays at four blocks. The head
-  // number and its successor are both registered, so the pop only selects
-  // between them and never enters a carry chain.
+  // that pops and takes a beat in one cycle stays at four blocks. The number
+  // of the next beat is the head number plus the level, and the head number
+  // is registered with its successor. Every sum starts at registers, and the
+  // write and the pop only select. The successor after a pop is formed from
+  // the head number, not from the successor, because synthesis turns a
+  // select between a register and its increment into an add of the select.
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
-      wr_ptr_d[c]   = wr_ptr_q[c] + PTR_W'(write[c]);
-      next_seq_d[c] = next_seq_q[c] + SEQ_W'(write[c]);
+      wr_ptr_d[c] = wr_ptr_q[c] + PTR_W'(write[c]);
+      next_seq[c] = head_seq_q[c] + SEQ_W'(level_q[c]);
       if (flush_i[c]) begin
         rd_ptr_d[c]   = wr_ptr_q[c];
         level_d[c]    = LEVEL_BITS'(write[c]);
-        head_seq_d[c]  = next_seq_q[c];
-        head_next_d[c] = next_seq_q[c] + SEQ_W'(1);
+        head_seq_d[c]  = next_seq[c];
+        head_next_d[c] = next_seq[c] + SEQ_W'(1);
       end else begin
         rd_ptr_d[c]   = rd_ptr_q[c] + PTR_W'(pop[c]);
         level_d[c]    = level_q[c] + LEVEL_BITS'(write[c]) - LEVEL_BITS'(pop[c]);
         head_seq_d[c]  = pop[c] ? head_next_q[c] : head_seq_q[c];
-        head_next_d[c] = pop[c] ? head_next_q[c] + SEQ_W'(1) : head_next_q[c];
+        head_next_d[c] = pop[c] ? head_seq_q[c] + SEQ_W'(2) : head_next_q[c];
       end
     end
   end
@@ -115,14 +117,12 @@ module pf_ingress
       wr_ptr_q   <= '0;
       rd_ptr_q   <= '0;
       level_q    <= '0;
-      next_seq_q <= '0;
       head_seq_q <= '0;
       head_next_q <= {CONTEXTS{SEQ_W'(1)}};
     end else begin
       wr_ptr_q   <= wr_ptr_d;
       rd_ptr_q   <= rd_ptr_d;
       level_q    <= level_d;
-      next_seq_q <= next_seq_d;
       head_seq_q <= head_seq_d;
       head_next_q <= head_next_d;
     end
@@ -184,7 +184,6 @@ module pf_ingress
     `PF_ASSERT_NEVER(pop_full_drop_a, hit[c] && accept_i[c] && pop[c] && !write[c])
     `PF_ASSERT_NEVER(flush_beat_drop_a, hit[c] && accept_i[c] && flush_i[c] && !write[c])
     `PF_ASSERT(level_ptr_a, PTR_W'(wr_ptr_q[c] - rd_ptr_q[c]) == PTR_W'(level_q[c]))
-    `PF_ASSERT(head_seq_a, head_seq_q[c] + SEQ_W'(level_q[c]) == next_seq_q[c])
     `PF_ASSERT(head_next_a, head_next_q[c] == head_seq_q[c] + SEQ_W'(1))
   end
 

@@ -142,9 +142,11 @@ module pf_sched
   logic [CONTEXTS-1:0] restart_change;
 
   // ISSUE
-  logic [GROUP_W-1:0] cur_group;
   logic cur_valid;
   logic [CTX_W-1:0] cur_owner;
+  logic cur_valid_q;
+  logic [CTX_W-1:0] cur_owner_q;
+  logic [GROUP_W-1:0] next_group;
   logic cur_held;
   logic cur_ready;
   logic issue;
@@ -569,9 +571,24 @@ module pf_sched
   // The descriptor is combinational from state registers and the ingress
   // level, in the cycle of the pop. A FIFO being flushed in slot 0 counts as
   // empty, because its blocks belong to the old generation.
-  assign cur_group = slot_q[GROUP_W-1:0];
-  assign cur_valid = group_valid_q[cur_group];
-  assign cur_owner = group_owner_q[cur_group];
+  // The current group's owner and valid bit are registered from the next
+  // slot's entry of the next table, so the slot counter, which decodes into
+  // many selects, does not lead the pop into the ingress carry chains.
+  assign next_group = slot_q[GROUP_W-1:0] + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_valid_q <= 1'b0;
+      cur_owner_q <= '0;
+    end else begin
+      cur_valid_q <= group_valid_d[next_group];
+      cur_owner_q <= group_owner_d[next_group];
+    end
+  end
+
+  assign cur_valid = cur_valid_q;
+  assign cur_owner = cur_owner_q;
+
   assign cur_held  = cur_valid && !draining_q[cur_owner];
   assign cur_ready = (level_i[cur_owner] != '0) && !flush_q[cur_owner];
   assign issue     = cur_held && cur_ready;
@@ -626,6 +643,8 @@ module pf_sched
 
   // CHECKS
   `PF_ASSERT(issue_valid_a, issue_o.valid == pop_o)
+  `PF_ASSERT(cur_valid_a, cur_valid_q == group_valid_q[slot_q[GROUP_W-1:0]])
+  `PF_ASSERT(cur_owner_a, cur_owner_q == group_owner_q[slot_q[GROUP_W-1:0]])
   `PF_ASSERT_NEVER(issue_unheld_a, pop_o && !(cur_valid && !draining_q[pop_ctx_o]))
   `PF_ASSERT_NEVER(issue_empty_a, pop_o && (level_i[pop_ctx_o] == '0))
   `PF_ASSERT_NEVER(issue_flush_a, pop_o && flush_o[pop_ctx_o])
