@@ -54,7 +54,8 @@ Units
      - phase accumulator
    * - ``pf_bps``
      - blind phase search and unwrap per polarization
-     - last sub-block sums, unwrapped phase
+     - last sub-block sums, outer-pair flags and inner counts, unwrapped
+       phase
    * - ``pf_pilot``
      - frame hunt, verify, lock, slip and swap correction, pilot mask
      - lock state, hunt table, rotations
@@ -501,20 +502,22 @@ stages count cycles from the unit's input, and ``LAT_BPS`` is 16.
      - Work
    * - ``pf_bps_dist``, one per polarization
      - 0 to 5
-     - test-phase rotations, decision distances, sub-block sums
+     - test-phase rotations, decision distances, sub-block sums, DP-8-QAM
+       outer-pair flags and inner counts
    * - ``pf_bps_window``
      - 5 to 6
-     - per-context window tail, window sums
+     - per-context window tail, window sums, window pair flags cleared
+       where more than six decisions are inner
    * - ``pf_bps_argmin``, one per polarization and sub-block
      - 6 to 9
-     - best test phase, and whether its partner a quarter turn away comes
-       within the tie margin
+     - best test phase, whether its partner a quarter turn away comes
+       within the tie margin, and its pair flags and lower twin test phase
    * - ``pf_bps_unwrap``
      - 9 to 11
-     - steps from the unwrapped phase to each best test phase, or for an
-       ambiguous DP-8-QAM window to the nearer of it and its partner, with
-       the in-block steps precomputed for both landings of the first
-       sub-block, per-context unwrap, phase index
+     - DP-8-QAM landing of each sub-block from every test phase (best,
+       partner, twin or hold) registered a cycle ahead, the chain of
+       sub-blocks from every test phase, per-context unwrap picked by its
+       test phase, phase index
    * - ``pf_bps_theta``
      - 0 to 15
      - lane phase line, phase of the adapted symbols and its delay
@@ -626,6 +629,15 @@ multipliers. The rotator keeps the cosine and sine and their negations, and
 the lanes of a sub-block, which share one angle, each add their own
 ``OFFSET`` (the lane index in the sub-block) to the stored components. The
 sum takes ``OFFSET`` times the input back out, so the result is exact.
+
+The DP-8-QAM rules make a sub-block's step depend on the test phase that
+the unwrap stands on, and a chain of sub-blocks behind the context's state
+missed the clock by 86 ps (``make synth-unit UNIT=pf_bps_unwrap``). So the
+landing and wrap of every sub-block are registered for every test phase it
+can start from, the chain runs for every start, and the loop only picks one
+result by a one-hot decode of the state's test phase and adds its turns.
+The other formats land on their best test phases, so the state only sets
+the turns of their first step.
 
 The unwrap keeps ``u - PHASES/2`` modulo ``4*PHASES`` for every format. The
 phase index is that value shifted up by ``log2(256/PHASES)`` for the

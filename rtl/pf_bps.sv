@@ -50,6 +50,8 @@ module pf_bps
 
   // SUB-BLOCK SUMS
   logic [POLS-1:0][SUBS-1:0][PHASES-1:0][SUB_SUM_W-1:0] sums;
+  bps_pairs_t [POLS-1:0][SUBS-1:0][PHASES-1:0] pairs;
+  logic [POLS-1:0][SUBS-1:0][PHASES-1:0][BPS_INNER_W-1:0] inner;
 
   for (genvar p = 0; p < POLS; p++) begin : g_dist
     pf_bps_dist #(
@@ -59,28 +61,37 @@ module pf_bps
         .z_i     (z_i[p]),
         .format_i(desc_i.cfg.format),
         .level_i (desc_i.cfg.sym_level),
-        .sums_o  (sums[p])
+        .sums_o  (sums[p]),
+        .pairs_o (pairs[p]),
+        .inner_o (inner[p])
     );
   end
 
   // WINDOWS
   logic [POLS-1:0][SUBS-1:0][PHASES-1:0][BPS_SUM_W-1:0] window;
+  bps_pairs_t [POLS-1:0][SUBS-1:0][PHASES-1:0] window_pairs;
 
   pf_bps_window #(
       .SUM_W(SUB_SUM_W)
   ) u_window (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .valid_i  (stage_desc[WINDOW_AT].valid),
-      .ctx_i    (stage_desc[WINDOW_AT].ctx),
-      .restart_i(stage_desc[WINDOW_AT].restart),
-      .sums_i   (sums),
-      .window_o (window)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .valid_i       (stage_desc[WINDOW_AT].valid),
+      .ctx_i         (stage_desc[WINDOW_AT].ctx),
+      .restart_i     (stage_desc[WINDOW_AT].restart),
+      .sums_i        (sums),
+      .pairs_i       (pairs),
+      .inner_i       (inner),
+      .window_o      (window),
+      .window_pairs_o(window_pairs)
   );
 
   // BEST TEST PHASE
   logic [POLS-1:0][SUBS-1:0][TEST_W-1:0] best;
   logic [POLS-1:0][SUBS-1:0] ambiguous;
+  logic [POLS-1:0][SUBS-1:0] one_pair;
+  logic [POLS-1:0][SUBS-1:0] pair_b;
+  logic [POLS-1:0][SUBS-1:0] twin_far;
 
   for (genvar p = 0; p < POLS; p++) begin : g_argmin_pol
     for (genvar j = 0; j < SUBS; j++) begin : g_argmin_sub
@@ -90,8 +101,12 @@ module pf_bps
       ) u_argmin (
           .clk_i      (clk_i),
           .values_i   (window[p][j]),
+          .pairs_i    (window_pairs[p][j]),
           .index_o    (best[p][j]),
-          .ambiguous_o(ambiguous[p][j])
+          .ambiguous_o(ambiguous[p][j]),
+          .one_pair_o (one_pair[p][j]),
+          .pair_b_o   (pair_b[p][j]),
+          .twin_far_o (twin_far[p][j])
       );
     end
   end
@@ -104,6 +119,9 @@ module pf_bps
       .rst_ni     (rst_ni),
       .best_i     (best),
       .ambiguous_i(ambiguous),
+      .one_pair_i (one_pair),
+      .pair_b_i   (pair_b),
+      .twin_far_i (twin_far),
       .valid_i    (stage_desc[UNWRAP_AT].valid),
       .ctx_i      (stage_desc[UNWRAP_AT].ctx),
       .restart_i  (stage_desc[UNWRAP_AT].restart),

@@ -9,8 +9,12 @@ module pf_bps_argmin
 ) (
     input logic clk_i,
     input logic [PHASES-1:0][VALUE_W-1:0] values_i,
+    input bps_pairs_t [PHASES-1:0] pairs_i,  // DP-8-QAM outer pairs, with values_i
     output logic [INDEX_W-1:0] index_o,
-    output logic ambiguous_o  // the partner half a search range away scores nearly as well
+    output logic ambiguous_o,  // the partner half a search range away scores nearly as well
+    output logic one_pair_o,  // exactly one outer pair at index_o
+    output logic pair_b_o,  // pair B at index_o, twin below it
+    output logic twin_far_o  // the twin test phase one further from index_o scores lower
 );
 
   `include "pf_assert.svh"
@@ -26,31 +30,62 @@ module pf_bps_argmin
   `PF_STATIC_ASSERT(PowerOfTwo, PHASES == 2 ** LEVELS, "PHASES must be a power of two")
   `PF_STATIC_ASSERT(Partners, PHASES >= 2, "PHASES must be at least two")
   `PF_STATIC_ASSERT(Depth, REGISTERED <= LATENCY, "too many levels for the latency")
+  `PF_STATIC_ASSERT(TwinRange, BPS_TWIN_NEAR + 1 < PHASES / 2, "twin beyond the partner")
 
   typedef struct packed {
     logic [VALUE_W-1:0] value;
     logic [INDEX_W-1:0] index;
     logic ambiguous;
+    logic one_pair;
+    logic pair_b;
+    logic twin_far;
   } candidate_t;
 
   // INPUT PADDING
   // The spare stages go ahead of the tree, because the pair level carries an add and two
   // compares on top of its own comparison.
   logic [PHASES-1:0][VALUE_W-1:0] values;
+  bps_pairs_t [PHASES-1:0] pairs;
 
   if (PAD == 0) begin : g_direct
     assign values = values_i;
+    assign pairs  = pairs_i;
   end else begin : g_pad
     logic [PHASES-1:0][VALUE_W-1:0] line_q[PAD];
+    bps_pairs_t [PHASES-1:0] pairs_line_q[PAD];
 
     always_ff @(posedge clk_i) begin
       line_q[0] <= values_i;
+      pairs_line_q[0] <= pairs_i;
       for (int unsigned s = 1; s < PAD; s++) begin
         line_q[s] <= line_q[s-1];
+        pairs_line_q[s] <= pairs_line_q[s-1];
       end
     end
 
     assign values = line_q[PAD-1];
+    assign pairs  = pairs_line_q[PAD-1];
+  end
+
+  // TWINS
+  // Both twin comparisons of a test phase sit beside the pair level, and its pair B flag
+  // selects one, so the flags leave the first stage with the winner.
+  logic [PHASES-1:0] one_pair;
+  logic [PHASES-1:0] twin_far;
+
+  for (genvar b = 0; b < PHASES; b++) begin : g_twin
+    localparam int unsigned BELOW_NEAR = (b + PHASES - BPS_TWIN_NEAR) % PHASES;
+    localparam int unsigned BELOW_FAR = (b + PHASES - BPS_TWIN_NEAR - 1) % PHASES;
+    localparam int unsigned ABOVE_NEAR = (b + BPS_TWIN_NEAR) % PHASES;
+    localparam int unsigned ABOVE_FAR = (b + BPS_TWIN_NEAR + 1) % PHASES;
+
+    logic below_far;
+    logic above_far;
+
+    assign below_far   = values[BELOW_FAR] < values[BELOW_NEAR];
+    assign above_far   = values[ABOVE_FAR] < values[ABOVE_NEAR];
+    assign twin_far[b] = pairs[b].pair_b ? below_far : above_far;
+    assign one_pair[b] = pairs[b].pair_a ^ pairs[b].pair_b;
   end
 
   // TREE
@@ -79,6 +114,9 @@ module pf_bps_argmin
 
         assign best.value = (upper < lower) ? upper : lower;
         assign best.index = (upper < lower) ? INDEX_W'(n + PAIRS) : INDEX_W'(n);
+        assign best.one_pair = (upper < lower) ? one_pair[n+PAIRS] : one_pair[n];
+        assign best.pair_b = (upper < lower) ? pairs[n+PAIRS].pair_b : pairs[n].pair_b;
+        assign best.twin_far = (upper < lower) ? twin_far[n+PAIRS] : twin_far[n];
 
         // Each side is tested against the other's reach. The losing side always passes,
         // so the flag needs no select on the winner. The pair level keeps a stage of its own,
@@ -111,6 +149,9 @@ module pf_bps_argmin
   // RESULT
   assign index_o = g_level[LEVELS].g_node[0].out.index;
   assign ambiguous_o = g_level[LEVELS].g_node[0].out.ambiguous;
+  assign one_pair_o = g_level[LEVELS].g_node[0].out.one_pair;
+  assign pair_b_o = g_level[LEVELS].g_node[0].out.pair_b;
+  assign twin_far_o = g_level[LEVELS].g_node[0].out.twin_far;
 
   // The last comparison has no use for the winning value
   logic unused_value;

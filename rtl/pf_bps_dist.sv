@@ -9,7 +9,9 @@ module pf_bps_dist
     input pol_syms_t z_i,
     input pf_format_e format_i,
     input logic [LEVEL_W-1:0] level_i,
-    output logic [SUBS-1:0][PHASES-1:0][SUM_W-1:0] sums_o
+    output logic [SUBS-1:0][PHASES-1:0][SUM_W-1:0] sums_o,
+    output bps_pairs_t [SUBS-1:0][PHASES-1:0] pairs_o,
+    output logic [SUBS-1:0][PHASES-1:0][BPS_INNER_W-1:0] inner_o
 );
 
   `include "pf_assert.svh"
@@ -152,14 +154,18 @@ module pf_bps_dist
   logic re_four_q;
   logic im_four_q;
   logic im_zero_q;
+  logic eight_qam_q;
+  logic level_zero_q;
 
   always_ff @(posedge clk_i) begin
-    level_q   <= MAG_W'(level_in_q[2]);
-    level2_q  <= MAG_W'(level_in_q[2]) <<< 1;
-    level3_q  <= MAG_W'(level_in_q[2]) + (MAG_W'(level_in_q[2]) <<< 1);
+    level_q <= MAG_W'(level_in_q[2]);
+    level2_q <= MAG_W'(level_in_q[2]) <<< 1;
+    level3_q <= MAG_W'(level_in_q[2]) + (MAG_W'(level_in_q[2]) <<< 1);
     re_four_q <= (format_q[2] == FMT_8QAM) || (format_q[2] == FMT_16QAM);
     im_four_q <= format_q[2] == FMT_16QAM;
     im_zero_q <= format_q[2] == FMT_BPSK;
+    eight_qam_q <= format_q[2] == FMT_8QAM;
+    level_zero_q <= level_in_q[2] == '0;
   end
 
   // TEST VALUES
@@ -195,6 +201,29 @@ module pf_bps_dist
     end
   end
 
+  // OUTER PAIRS AND INNER COUNTS
+  // The pair flags and inner counts are taken from the test values beside the distances and
+  // wait one stage for the sums.
+  bps_pairs_t [SUBS-1:0][PHASES-1:0] pairs_q;
+  logic [SUBS-1:0][PHASES-1:0][BPS_INNER_W-1:0] inner_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned j = 0; j < SUBS; j++) begin
+      for (int unsigned b = 0; b < PHASES; b++) begin
+        bps_pairs_t pairs;
+        logic [BPS_INNER_W-1:0] inner;
+        pairs = '0;
+        inner = '0;
+        for (int unsigned k = j * SUB_LEN; k < (j + 1) * SUB_LEN; k++) begin
+          pairs = pairs | pf_pairs(test_q[k][b]);
+          inner = inner + BPS_INNER_W'(pf_inner(test_q[k][b].re));
+        end
+        pairs_q[j][b] <= pairs;
+        inner_q[j][b] <= inner;
+      end
+    end
+  end
+
   // SUB-BLOCK SUMS
   always_ff @(posedge clk_i) begin
     for (int unsigned j = 0; j < SUBS; j++) begin
@@ -204,7 +233,9 @@ module pf_bps_dist
         for (int unsigned k = j * SUB_LEN; k < (j + 1) * SUB_LEN; k++) begin
           sum = sum + SUM_W'(err_q[k][b].re * err_q[k][b].re) + SUM_W'(err_q[k][b].im * err_q[k][b].im);
         end
-        sums_o[j][b] <= sum;
+        sums_o[j][b]  <= sum;
+        pairs_o[j][b] <= pairs_q[j][b];
+        inner_o[j][b] <= inner_q[j][b];
       end
     end
   end
@@ -336,6 +367,38 @@ module pf_bps_dist
       diff = (near_up >= 0) ? near_up : near_down;
     end
     return (diff >= mag_t'((ERR_CAP + 1) << BPS_DIST_SHIFT)) ? err_t'(ERR_CAP) : err_t'(diff >>> BPS_DIST_SHIFT);
+  endfunction
+
+  // |re| above 2L, where the decision's real part is 3L
+  function automatic logic pf_outer(input sym_t re);
+    logic negative;
+    mag_t ones;
+    mag_t outer_margin;
+    negative = re < 0;
+    ones = MAG_W'(re ^ {SYM_W{negative}});
+    outer_margin = level2_q + ~ones + mag_t'(!negative);
+    return outer_margin < 0;
+  endfunction
+
+  // DP-8-QAM pairs of a test value: an outer decision is pair A when the signs of its parts
+  // agree. A zero level decides every point as (0, 0), which counts as pair A.
+  function automatic bps_pairs_t pf_pairs(input cplx_t value);
+    logic negative;
+    logic outer;
+    logic differ;
+    bps_pairs_t pairs;
+    negative = value.re < 0;
+    outer = eight_qam_q && (level_zero_q || pf_outer(value.re));
+    differ = !level_zero_q && (negative != (value.im < 0));
+    pairs.pair_b = outer && differ;
+    pairs.pair_a = outer && !differ;
+    return pairs;
+  endfunction
+
+  // DP-8-QAM inner decision of a test value (|re| at most 2L). A zero level decides every
+  // point as (0, 0), which is inner as well as outer.
+  function automatic logic pf_inner(input sym_t re);
+    return eight_qam_q && (level_zero_q || !pf_outer(re));
   endfunction
 
   // CHECKS

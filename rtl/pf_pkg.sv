@@ -75,6 +75,10 @@ package pf_pkg;
   localparam int unsigned BPS_DIST_CAP = 31;
   localparam int unsigned BPS_SUM_W = 16;
   localparam int unsigned BPS_TIE_SHIFT = 1;  // partner margin, a window's best value shifted right
+  localparam int unsigned BPS_TWIN_NEAR = 13 * PHASES / 64;  // test phases to the nearer twin
+  localparam int unsigned BPS_TWIN_STEP = 13 * PHASES / 128 + 1;  // least step towards the image
+  localparam int unsigned BPS_TWIN_INNER = 6;  // most inner decisions of a one-pair window
+  localparam int unsigned BPS_INNER_W = $clog2(SUB_LEN + 1);
   localparam int unsigned UNWRAP_W = $clog2(4 * PHASES);
   localparam int unsigned LLR_W = 5;
   localparam int unsigned LLR_SHIFT = 8;
@@ -222,6 +226,13 @@ package pf_pkg;
   } foe_earlier_t;
   typedef logic [POLS-1:0][P:0] foe_ring_block_t;  // inner or outer DP-16-QAM ring, entry 0 earlier
   typedef logic signed [CORDIC_W-1:0] cordic_t;
+
+  // PHASE SEARCH
+  // DP-8-QAM outer pairs among a window's decisions at one test phase
+  typedef struct packed {
+    logic pair_b;  // (3L, -L) or (-3L, L)
+    logic pair_a;  // (3L, L) or (-3L, -L)
+  } bps_pairs_t;
 
   // PIPELINE TIMING
   // Cycle budget of each unit, from its input descriptor to its output.

@@ -9,7 +9,9 @@ module pf_bps_argmin_tb;
   localparam int unsigned IndexW = $clog2(PHASES);
   localparam int unsigned Half = PHASES / 2;
   localparam longint MaxValue = (longint'(1) << ValueW) - 1;
-  localparam int Directed = 4 * PHASES + 8;
+  localparam int TwinNear = 13 * PHASES / 64;
+  localparam int DirectedTies = 4 * PHASES + 8;
+  localparam int Directed = DirectedTies + 6 * PHASES;
   localparam int RandomVectors = 24000;
   localparam int Vectors = Directed + RandomVectors;
   localparam int WatchdogCycles = Vectors + 100;
@@ -23,13 +25,18 @@ module pf_bps_argmin_tb;
   localparam int KindMargin = 5;
   localparam int KindZero = 6;
   localparam int KindMax = 7;
-  localparam int Kinds = 8;
+  localparam int KindTwin = 8;
+  localparam int Kinds = 9;
 
   typedef logic [PHASES-1:0][ValueW-1:0] values_t;
+  typedef bps_pairs_t [PHASES-1:0] pairs_t;
 
   typedef struct packed {
     logic [IndexW-1:0] index;
     logic ambiguous;
+    logic one_pair;
+    logic pair_b;
+    logic twin_far;
   } result_t;
 
   // CLOCK
@@ -39,8 +46,12 @@ module pf_bps_argmin_tb;
 
   // DUT
   values_t values;
+  pairs_t pairs;
   logic [IndexW-1:0] index;
   logic ambiguous;
+  logic one_pair;
+  logic pair_b;
+  logic twin_far;
 
   pf_bps_argmin #(
       .VALUE_W(ValueW),
@@ -48,8 +59,12 @@ module pf_bps_argmin_tb;
   ) u_dut (
       .clk_i      (clk),
       .values_i   (values),
+      .pairs_i    (pairs),
       .index_o    (index),
-      .ambiguous_o(ambiguous)
+      .ambiguous_o(ambiguous),
+      .one_pair_o (one_pair),
+      .pair_b_o   (pair_b),
+      .twin_far_o (twin_far)
   );
 
   // REFERENCE
@@ -62,7 +77,12 @@ module pf_bps_argmin_tb;
     return best;
   endfunction
 
-  function automatic result_t reference(input values_t v);
+  // Twin test phases: below the minimum for pair B, above it otherwise
+  function automatic int twin_phase(input int best, input bit below, input int distance);
+    return below ? (best - distance + PHASES) % PHASES : (best + distance) % PHASES;
+  endfunction
+
+  function automatic result_t reference(input values_t v, input pairs_t flags);
     result_t result;
     longint best_value;
     longint partner_value;
@@ -72,6 +92,10 @@ module pf_bps_argmin_tb;
     partner_value = longint'(v[(best+Half)%PHASES]);
     result.index = IndexW'(best);
     result.ambiguous = (partner_value - best_value) <= (best_value >> 1);
+    result.one_pair = flags[best].pair_a != flags[best].pair_b;
+    result.pair_b = flags[best].pair_b;
+    result.twin_far = v[twin_phase(best, result.pair_b, TwinNear+1)] <
+        v[twin_phase(best, result.pair_b, TwinNear)];
     return result;
   endfunction
 
@@ -109,12 +133,33 @@ module pf_bps_argmin_tb;
     endcase
   endfunction
 
-  function automatic values_t make_values(input int kind);
+  function automatic pairs_t random_pairs();
+    pairs_t flags;
+    for (int p = 0; p < PHASES; p++) flags[p] = bps_pairs_t'(rand32() % 4);
+    return flags;
+  endfunction
+
+  // Twin values: tied, or one apart either way, or apart by a random amount
+  function automatic void set_twins(inout values_t v, input int best, input bit below,
+                                    input longint floor_value);
+    longint near_value;
+    near_value = above(floor_value);
+    v[twin_phase(best, below, TwinNear)] = ValueW'(near_value);
+    case (rand32() % 4)
+      0: v[twin_phase(best, below, TwinNear+1)] = ValueW'(near_value);
+      1: v[twin_phase(best, below, TwinNear+1)] = ValueW'(near_value - 1);
+      2: v[twin_phase(best, below, TwinNear+1)] = ValueW'(clamp(near_value + 1));
+      default: v[twin_phase(best, below, TwinNear+1)] = ValueW'(above(floor_value));
+    endcase
+  endfunction
+
+  function automatic values_t make_values(input int kind, inout pairs_t flags);
     values_t v;
     longint low;
     longint set[4];
     int b;
     int other;
+    flags = random_pairs();
     case (kind)
       KindRandom: begin
         for (int p = 0; p < PHASES; p++) v[p] = ValueW'(random_value());
@@ -166,20 +211,49 @@ module pf_bps_argmin_tb;
         for (int p = 0; p < PHASES; p++) v[p] = (rand32() % 3 == 0) ? '0 : ValueW'(random_value());
       end
 
-      default: begin  // KindMax
+      KindMax: begin
         for (int p = 0; p < PHASES; p++) begin
           v[p] = (rand32() % 3 == 0) ? ValueW'(random_value()) : ValueW'(MaxValue);
         end
+      end
+
+      // One pair at a unique minimum and its twins close together
+      default: begin  // KindTwin
+        bit below;
+        low = random_value() % (MaxValue - 2);
+        b = int'(rand32() % PHASES);
+        below = (rand32() % 2) == 1;
+        for (int p = 0; p < PHASES; p++) v[p] = ValueW'(above(low));
+        v[b] = ValueW'(low);
+        set_twins(v, b, below, low + 1);
+        flags[b].pair_b = below;
+        flags[b].pair_a = !below;
+        if ((rand32() % 4) == 0) flags[b] = bps_pairs_t'(rand32() % 4);
       end
     endcase
     return v;
   endfunction
 
-  // Fixed vectors first: ties across every pair, the margin on both sides, zero and full scale
-  function automatic values_t directed_values(input int n);
+  // Fixed vectors first: ties across every pair, the margin on both sides, zero and full scale,
+  // then one pair of either kind at every test phase with its twins tied and one apart
+  function automatic values_t directed_values(input int n, inout pairs_t flags);
     values_t v;
     int b;
     b = n % PHASES;
+    flags = random_pairs();
+    if (n >= DirectedTies) begin
+      bit below;
+      int variant;
+      variant = (n - DirectedTies) / PHASES;
+      below   = (variant % 2) == 1;
+      for (int p = 0; p < PHASES; p++) v[p] = ValueW'(1000);
+      v[b] = ValueW'(40);
+      v[twin_phase(b, below, TwinNear)] = ValueW'(300);
+      v[twin_phase(b, below, TwinNear+1)] = ValueW'(299 + variant / 2);
+      flags[b].pair_b = below;
+      flags[b].pair_a = !below;
+      return v;
+    end
     case (n / PHASES)
       0: begin
         for (int p = 0; p < PHASES; p++) v[p] = ValueW'(MaxValue);
@@ -249,13 +323,27 @@ module pf_bps_argmin_tb;
   int wrapped_pairs;
   int zero_minima;
   int all_max;
+  int pair_count[4];  // flags at the minimum
+  int twin_far_count[2][2];  // [pair B][twin_far]
+  int twin_ties[2];
+  int twin_wraps[2];
 
-  task automatic count(input values_t v);
+  task automatic count(input values_t v, input pairs_t flags);
     int best;
     int partner;
+    int below;
+    int near_phase;
+    int far_phase;
     longint best_value;
     longint gap;
     best = lowest_minimum(v);
+    pair_count[int'(flags[best])]++;
+    below = flags[best].pair_b ? 1 : 0;
+    near_phase = twin_phase(best, below == 1, TwinNear);
+    far_phase = twin_phase(best, below == 1, TwinNear + 1);
+    twin_far_count[below][(v[far_phase]<v[near_phase])?1 : 0]++;
+    if (v[far_phase] == v[near_phase]) twin_ties[below]++;
+    if ((below == 1) ? far_phase > best : far_phase < best) twin_wraps[below]++;
     partner = (best + Half) % PHASES;
     best_value = longint'(v[best]);
     gap = longint'(v[partner]) - best_value;
@@ -279,17 +367,29 @@ module pf_bps_argmin_tb;
   // CHECK
   result_t expect_q[$];
   values_t vector_q[$];
+  pairs_t pairs_q[$];
   int checks;
 
   task automatic compare();
     result_t e;
     values_t v;
+    pairs_t  flags;
     e = expect_q.pop_front();
     v = vector_q.pop_front();
+    flags = pairs_q.pop_front();
     if (index !== e.index || ambiguous !== e.ambiguous) begin
       for (int p = 0; p < PHASES; p++) $display("  values[%0d] = %0d", p, v[p]);
       $fatal(1, "vector %0d: index %0d ambiguous %0b, expected index %0d ambiguous %0b", checks,
              index, ambiguous, e.index, e.ambiguous);
+    end
+    if (one_pair !== e.one_pair || pair_b !== e.pair_b || twin_far !== e.twin_far) begin
+      for (int p = 0; p < PHASES; p++) begin
+        $display("  values[%0d] = %0d pairs (b %0b, a %0b)", p, v[p], flags[p].pair_b,
+                 flags[p].pair_a);
+      end
+      $fatal(1,
+             "vector %0d at index %0d: one_pair %0b pair_b %0b twin_far %0b, expected %0b %0b %0b",
+             checks, e.index, one_pair, pair_b, twin_far, e.one_pair, e.pair_b, e.twin_far);
     end
     checks++;
   endtask
@@ -311,27 +411,36 @@ module pf_bps_argmin_tb;
     wrapped_pairs = 0;
     zero_minima = 0;
     all_max = 0;
+    for (int f = 0; f < 4; f++) pair_count[f] = 0;
+    for (int below = 0; below < 2; below++) begin
+      twin_far_count[below][0] = 0;
+      twin_far_count[below][1] = 0;
+      twin_ties[below] = 0;
+      twin_wraps[below] = 0;
+    end
     checks = 0;
     values = '0;
+    pairs  = '0;
 
     for (int n = 0; n < Vectors + int'(Latency); n++) begin
       @(negedge clk);
       if (n >= int'(Latency)) compare();
 
       if (n < Directed) begin
-        values = directed_values(n);
+        values = directed_values(n, pairs);
       end else if (n < Vectors) begin
         int kind;
         kind   = int'(rand32() % Kinds);
-        values = make_values(kind);
+        values = make_values(kind, pairs);
         kind_vectors[kind]++;
       end else begin
-        values = make_values(KindRandom);
+        values = make_values(KindRandom, pairs);
         continue;
       end
-      count(values);
-      expect_q.push_back(reference(values));
+      count(values, pairs);
+      expect_q.push_back(reference(values, pairs));
       vector_q.push_back(values);
+      pairs_q.push_back(pairs);
     end
 
     if (checks != Vectors) $fatal(1, "%0d of %0d vectors checked", checks, Vectors);
@@ -349,12 +458,25 @@ module pf_bps_argmin_tb;
       $fatal(1, "no tie with the partner, with another phase or across a pair");
     if (wrapped_pairs == 0) $fatal(1, "no ambiguous window won past the middle");
     if (zero_minima == 0 || all_max == 0) $fatal(1, "no zero minimum or no full-scale vector");
+    for (int f = 0; f < 4; f++) begin
+      if (pair_count[f] == 0) $fatal(1, "pair flags %0d never at the minimum", f);
+    end
+    for (int below = 0; below < 2; below++) begin
+      if (twin_far_count[below][0] == 0 || twin_far_count[below][1] == 0)
+        $fatal(1, "twin_far never both set and clear with the twins %s", below ? "below" : "above");
+      if (twin_ties[below] == 0 || twin_wraps[below] == 0)
+        $fatal(1, "twins %s never tied or never wrapped", below ? "below" : "above");
+    end
     $display("PASS");
     $display("bps_argmin: %0d vectors checked at PHASES %0d, %0d ambiguous and %0d clear", checks,
              PHASES, ambiguous_count, clear_count);
     $display(
         "bps_argmin: %0d at the margin, %0d one beyond, %0d partner ties, %0d other ties, %0d across a pair",
         at_margin, beyond_margin, partner_ties, other_ties, span_ties);
+    $display(
+        "bps_argmin: twins above far %0d near %0d tied %0d wrapped %0d, below far %0d near %0d tied %0d wrapped %0d",
+        twin_far_count[0][1], twin_far_count[0][0], twin_ties[0], twin_wraps[0],
+        twin_far_count[1][1], twin_far_count[1][0], twin_ties[1], twin_wraps[1]);
     $finish;
   end
 
