@@ -278,6 +278,15 @@ are bound into every top-level run and into the context store bench.
        points after the pilots of every fifth frame, at one, three and eight
        groups, with no bit error from decision-directed mode plus two pilot
        periods on
+   * - ``dp8qam_pair_runs``, ``_default``, ``_max``
+     - a DP-8-QAM context on a clean channel whose file sends runs of one
+       outer pair after the pilots of every second frame, 16 symbols with
+       an inner point every fourth on the min build (one and three groups)
+       and 32 with one every sixteenth on the default and max builds (six
+       groups), with no bit error after acquisition
+   * - ``dp8qam_clean_channel``
+     - random DP-8-QAM data on the same channel, min build, six groups, with
+       no bit error after acquisition
 
 The egress tests follow the egress rule, in which the beat of cycle
 ``t`` is selected from the queues and the ready bits of cycle ``t-1``, and
@@ -461,13 +470,51 @@ Among its other reach checks, the bench fails unless every distance, every
 inside the store and an applied record formed with ``adapt_en`` clear are
 reached.
 
-The phase search's best-phase search has a bench of its own at the three
-builds (``unit_bps_argmin``, ``_min``, ``_max``). It runs random, narrow,
-tied, all-equal, margin, zero and full-scale windows, about 24,000 per
+The phase-search bench (``unit_bps``, ``_min``, ``_max``) runs ``pf_bps`` on
+about 3,300 blocks per build in all four formats and compares every output
+symbol and the decision-directed feed with its own reference of the rules.
+Most DP-8-QAM blocks belong to twin runs, in which the carrier moves to a
+chosen step from ``u`` and stays there for two to four blocks. Their
+sub-blocks hold one outer pair, both pairs, inner points only, silence,
+diagonal points or full-scale pair points. The last can give ambiguous windows
+with one pair and no inner point, because the larger component's distance is
+capped at ``bh`` and at its partner alike. A run starts on a restart with the
+same configuration, right after the block before, or after a silent
+sub-block. Silent symbols are decided as inner points, so the window after a
+silent sub-block never passes the inner-point gate. In half the one-pair runs
+with the carrier on a test phase, half the sub-blocks bring the window to the
+gate's limit or one above it.
+
+The bench fails unless every format ran and each of these was reached:
+
+- for each pair, the twin rule at every ``e`` from ``TWIN_STEP`` to
+  ``PHASES/2`` (pair B stops one short, because the first rule turns
+  ``PHASES/2`` into ``-PHASES/2``), a step to ``t1`` and to ``t2``, a hold
+  with ``bt`` at ``t2`` and, where ``TWIN_STEP`` is below ``TWIN_NEAR``, at
+  ``t1``, and a window one test phase short of ``TWIN_STEP``,
+- clear windows with both pairs that step up and down by ``TWIN_STEP`` or
+  more, a window with no pair, a pair-B window half the range from ``u``, and
+  an ambiguous one-pair window whose step the twin rule would change,
+- the rule in a first window and in a restart window, a first window that the
+  previous block's flags decide, and a restart window that stale flags would
+  change,
+- for each pair, a window that takes the rule with 6 inner decisions at
+  ``bh`` and one that 7 keep from it, and each of the two also with inner
+  decisions in both of its sub-blocks,
+- a first window that the previous block's inner counts keep from the rule,
+  and a restart window that stale counts would keep from it.
+
+The best-phase search has a bench of its own at the three builds
+(``unit_bps_argmin``, ``_min``, ``_max``). It runs random, narrow, tied,
+all-equal, margin, zero, full-scale and one-pair windows, about 24,000 per
 build, against a reference of the rule, and fails unless each kind ran,
 every test phase won, the flag was both set and clear, the margin and one
 beyond it were hit, and ties with the partner, with another phase and
-across a pair occurred.
+across a pair occurred. For the twin outputs it also needs every value of
+the pair flags at the minimum, and ``twin_far`` both set and clear, tied and
+wrapped round the range, with the twins above and with them below. The
+inner-point gate clears the flags before the search, so only the
+phase-search bench sees it.
 
 Formal proofs
 -------------
@@ -1019,3 +1066,21 @@ both cases, and the previous model gave no error on them.
   every fifth frame at one, three and eight groups, which slipped after
   almost every run before it (4,596 to 9,360 bit errors after acquisition)
   and leave no bit error with it.
+
+DP-8-QAM outer-pair image
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A turn of 36.87 degrees takes the outer pair ``(3L, L)``, ``(-3L, -L)``
+onto ``(3L, -L)``, ``(-3L, L)``, so a window of one outer pair with few inner
+points scores nearly as well at that image as at the carrier. With the
+unwrap rules before the twin rule, the four tests above failed on the RTL
+with 24 and 90 bit errors (``dp8qam_pair_runs``, one and three groups),
+446 (``_default``), 88 (``_max``) and 12 (``dp8qam_clean_channel``), each
+burst within one sub-block and without a slip. The twin rule (Blind phase
+search in the specification) steps such a window to the test phase nearer
+the current estimate, and all four pass with it. Its first form, without
+the limit of six inner decisions, held true moves of the carrier in
+one-pair windows with many inner points, and raised the bit errors of
+DP-8-QAM at 14 to 20 dB by 4 to 11% at PHASES 8 in runs of the bit-exact
+model outside the project (review case H1). With the limit those runs were
+within 3% of the earlier rule.

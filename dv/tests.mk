@@ -278,22 +278,40 @@ TESTS += dp8qam_inner_runs
 
 # DP-8-QAM OUTER-PAIR RUNS
 # One DP-8-QAM context at L = 20 ADC units on a clean channel (30 dB, 10 ps DGD). After the pilots
-# of every second frame from symbol 9000, the file sends 16 symbols of one outer pair with an inner
-# point every fourth, (3L, L) and (-3L, -L) on X and (3L, -L) and (-3L, L) on Y. The test runs at
-# one and three groups and fails on any bit error after acquisition.
+# of every second frame from symbol START, each file sends LENGTH symbols of one outer pair, (3L, L)
+# and (-3L, -L) on X and (3L, -L) and (-3L, L) on Y, with an inner point every SPACING symbols:
+#   min build      START 9000, LENGTH 16, SPACING 4, one and three groups
+#   default build  START 40000, LENGTH 32, SPACING 16, six groups
+#   max build      START 40000, LENGTH 32, SPACING 16, six groups
+# dp8qam_clean_channel runs a random DP-8-QAM file of the same channel on the min build at six
+# groups. An unwrap that follows the best score alone steps onto the 36.87-degree image near
+# symbols 23750 and 39720 of this file. Every test fails on any bit error after acquisition.
 PF_PAIR_RUNS_PERIOD := 83
-PF_PAIR_RUNS_SHARES := 1,3
-PF_PAIR_RUNS_CHANNEL := --blocks 2000 --format 8qam --level-adc 20 --snr-db 30 --dgd-ps 10 \
-  --pilot-period $(PF_PAIR_RUNS_PERIOD) --seed 1
-$(eval $(call pf_tb_vectors,dp8qam_pair_runs,$(PF_PAIR_RUNS_CHANNEL) --syms-per-block 8 --carrier-phase 0.4189 \
+PF_DP8QAM_CLEAN := --format 8qam --level-adc 20 --snr-db 30 --dgd-ps 10 --pilot-period $(PF_PAIR_RUNS_PERIOD)
+PF_PAIR_RUNS_CHANNEL := $(PF_DP8QAM_CLEAN) --seed 1
+PF_PAIR_RUNS_SHARES_min := 1,3
+PF_PAIR_RUNS_SHARES_default := 6
+PF_PAIR_RUNS_SHARES_max := 6
+$(eval $(call pf_tb_vectors,dp8qam_pair_runs,$(PF_PAIR_RUNS_CHANNEL) --blocks 2000 --syms-per-block 8 --carrier-phase 0.4189 \
   --pair-runs 9000 2 16 4))
+$(eval $(call pf_tb_vectors,dp8qam_pair_runs_default,$(PF_PAIR_RUNS_CHANNEL) --blocks 2000 --syms-per-block 32 \
+  --carrier-phase 0.2094 --pair-runs 40000 2 32 16))
+$(eval $(call pf_tb_vectors,dp8qam_pair_runs_max,$(PF_PAIR_RUNS_CHANNEL) --blocks 4000 --syms-per-block 16 \
+  --carrier-phase 0.2094 --pair-runs 40000 2 32 16))
+$(eval $(call pf_tb_vectors,dp8qam_clean_channel,--blocks 8000 $(PF_DP8QAM_CLEAN) --syms-per-block 8 --seed 21))
 $(eval $(call pf_tb_test,dp8qam_pair_runs,dp8qam_pair_runs,rtl/pf_build_min.f,$(call PF_TB_VECTORS,dp8qam_pair_runs) \
-  +period=$(PF_PAIR_RUNS_PERIOD) +shares=$(PF_PAIR_RUNS_SHARES) +pair_length=16 +pair_spacing=4,\
+  +period=$(PF_PAIR_RUNS_PERIOD) +shares=$(PF_PAIR_RUNS_SHARES_min) +pair_length=16 +pair_spacing=4,\
   $(call PF_TB_VECTOR_FILE,dp8qam_pair_runs)))
-TESTS += dp8qam_pair_runs
-# Known failure, listed in the README: the unwrap steps to the image of the outer pair.
-KNOWN_FAIL += dp8qam_pair_runs
-KNOWN_FAIL_MESSAGE_dp8qam_pair_runs := dp8qam_pair_runs failed; 1 groups, 24 bit errors after acquisition; 3 groups, 90 bit errors after acquisition
+$(eval $(call pf_tb_test,dp8qam_pair_runs_default,dp8qam_pair_runs,rtl/pf_build_default.f,\
+  $(call PF_TB_VECTORS,dp8qam_pair_runs_default) +period=$(PF_PAIR_RUNS_PERIOD) \
+  +shares=$(PF_PAIR_RUNS_SHARES_default) +pair_length=32 +pair_spacing=16,$(call PF_TB_VECTOR_FILE,dp8qam_pair_runs_default)))
+$(eval $(call pf_tb_test,dp8qam_pair_runs_max,dp8qam_pair_runs,rtl/pf_build_max.f,\
+  $(call PF_TB_VECTORS,dp8qam_pair_runs_max) +period=$(PF_PAIR_RUNS_PERIOD) \
+  +shares=$(PF_PAIR_RUNS_SHARES_max) +pair_length=32 +pair_spacing=16,$(call PF_TB_VECTOR_FILE,dp8qam_pair_runs_max)))
+$(eval $(call pf_tb_test,dp8qam_clean_channel,dp8qam_clean_channel,rtl/pf_build_min.f,\
+  $(call PF_TB_VECTORS,dp8qam_clean_channel) +period=$(PF_PAIR_RUNS_PERIOD) +shares=6,\
+  $(call PF_TB_VECTOR_FILE,dp8qam_clean_channel)))
+TESTS += dp8qam_pair_runs dp8qam_pair_runs_default dp8qam_pair_runs_max dp8qam_clean_channel
 
 # INGRESS ARRIVAL CONTRACT
 # Beats at exact calendar slots: five adjacent groups at every offset, a beat in the round-start

@@ -3,7 +3,8 @@
 // of some frames, with an inner point every +pair_spacing symbols. Polarization X carries (3L, L)
 // and (-3L, -L), which a turn of 36.87 degrees takes onto the pair of polarization Y, (3L, -L) and
 // (-3L, L), so a window of such a run fits the search at that image nearly as well as at the true
-// phase. The file runs at each share of +shares in turn.
+// phase. The file runs at each share of +shares in turn. dp8qam_clean_channel runs a random
+// DP-8-QAM file in the same way, without the count of pair runs.
 localparam int PAIR_RUNS_MIN = 24;
 
 // Shares from a comma-separated list
@@ -38,25 +39,19 @@ function automatic int pair_runs_after(longint from, int length, int spacing);
   return runs;
 endfunction
 
-task automatic test_dp8qam_pair_runs();
+// The file at each share of share_list, failing on any bit error after acquisition. A
+// length of 0 leaves out the count of pair runs.
+task automatic run_dp8qam_shares(string share_list, int length, int spacing);
   int period = 83;
-  string share_list = "";
   int shares[$];
   bit shares_valid;
-  int length;
-  int spacing;
   string failed = "";
   if (vectors == "") $fatal(1, "pf_tb: %s needs +vectors=PREFIX", run_name);
   void'($value$plusargs("period=%d", period));
-  if (!$value$plusargs("shares=%s", share_list) || !$value$plusargs("pair_length=%d", length) ||
-      !$value$plusargs("pair_spacing=%d", spacing))
-    $fatal(1, "pf_tb: %s needs +shares=LIST, +pair_length=N and +pair_spacing=N", run_name);
   parse_shares(share_list, shares);
   shares_valid = shares.size() > 0;
   foreach (shares[i]) if (shares[i] < 1 || shares[i] > GROUPS) shares_valid = 1'b0;
-  if (!shares_valid || length < 1 || spacing < 1)
-    $fatal(1, "pf_tb: %s cannot use +shares=%s, +pair_length=%0d and +pair_spacing=%0d", run_name,
-           share_list, length, spacing);
+  if (!shares_valid) $fatal(1, "pf_tb: %s cannot use +shares=%s", run_name, share_list);
 
   foreach (shares[i]) begin
     int groups = shares[i];
@@ -93,10 +88,14 @@ task automatic test_dp8qam_pair_runs();
     // decision-directed mode at block cma_periods * U.
     dd_symbol = longint'(cfg.cma_periods) * (longint'(1) << cfg.upd_log2) * P;
     acquired = (lock_symbol > dd_symbol ? lock_symbol : dd_symbol) + 2 * period;
-    runs = pair_runs_after(acquired, length, spacing);
     errors = errors_between(acquired, 1 << 30);
-    $display("pf_tb: %s %0d groups, lock at symbol %0d, acquired at %0d, %0d pair runs after it (%0d in the file), %0d slips",
-             run_name, groups, lock_symbol, acquired, runs, pair_runs_after(0, length, spacing), slips[15:0]);
+    $display("pf_tb: %s %0d groups, lock at symbol %0d, acquired at %0d, %0d slips", run_name, groups,
+             lock_symbol, acquired, slips[15:0]);
+    if (length > 0) begin
+      runs = pair_runs_after(acquired, length, spacing);
+      $display("pf_tb: %s %0d groups, %0d pair runs after acquisition, %0d in the file", run_name, groups,
+               runs, pair_runs_after(0, length, spacing));
+    end
     $display("pf_tb: %s %0d groups, %0d bit errors after acquisition, %0d before it, in %0d bits after lock",
              run_name, groups, errors, errors_between(0, acquired), bits_checked);
     if (errors != 0)
@@ -107,7 +106,7 @@ task automatic test_dp8qam_pair_runs();
     if (lock_symbol < 0) problems = {problems, ", never locked"};
     else if (!sb_lock[0] || relock_symbol > acquired) problems = {problems, ", lost lock after acquisition"};
     if (misaligned != 0) problems = {problems, $sformatf(", removed the wrong lanes in %0d beats", misaligned)};
-    if (runs < PAIR_RUNS_MIN)
+    if (length > 0 && runs < PAIR_RUNS_MIN)
       problems = {problems, $sformatf(", %0d pair runs after acquisition, fewer than %0d", runs, PAIR_RUNS_MIN)};
     if (errors != 0) problems = {problems, $sformatf(", %0d bit errors after acquisition", errors)};
     if (problems != "") failed = {failed, $sformatf("; %0d groups%s", groups, problems)};
@@ -116,4 +115,23 @@ task automatic test_dp8qam_pair_runs();
   if (failed != "") $fatal(1, "pf_tb: %s failed%s", run_name, failed);
 endtask
 
+task automatic test_dp8qam_pair_runs();
+  string share_list = "";
+  int length;
+  int spacing;
+  if (!$value$plusargs("shares=%s", share_list) || !$value$plusargs("pair_length=%d", length) ||
+      !$value$plusargs("pair_spacing=%d", spacing))
+    $fatal(1, "pf_tb: %s needs +shares=LIST, +pair_length=N and +pair_spacing=N", run_name);
+  if (length < 1 || spacing < 1)
+    $fatal(1, "pf_tb: %s cannot use +pair_length=%0d and +pair_spacing=%0d", run_name, length, spacing);
+  run_dp8qam_shares(share_list, length, spacing);
+endtask
+
+task automatic test_dp8qam_clean_channel();
+  string share_list = "";
+  if (!$value$plusargs("shares=%s", share_list)) $fatal(1, "pf_tb: %s needs +shares=LIST", run_name);
+  run_dp8qam_shares(share_list, 0, 1);
+endtask
+
 `PF_TB_TEST("dp8qam_pair_runs", 60000, test_dp8qam_pair_runs())
+`PF_TB_TEST("dp8qam_clean_channel", 60000, test_dp8qam_clean_channel())
