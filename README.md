@@ -47,7 +47,9 @@ configuration.
 - Blind phase search with unwrap per polarization over the format's symmetry
   angle. A DP-8-QAM window whose best test phase has a near-equal partner a
   quarter turn away, as a run of inner points has, steps to the nearer of
-  the two.
+  the two. A DP-8-QAM window of one outer pair and few inner points, which
+  fits as well 36.87 degrees away, steps to whichever of the two lies nearer
+  the current estimate, and never past it.
 - Pilot frame hunt over every frame position, which finds the pilot pair in
   either order, polarization-swap detection and slip correction.
 - Max-log soft demapper with per-context scale and 5-bit or 4-bit codes
@@ -130,9 +132,11 @@ tools are kept in `tools/` (see `tools/README.rst`).
 ## Measured results
 
 Each figure names the target that measured it. Nothing else is claimed.
-The accuracy and channel-range rows are of the previous version and were
-not run on this one, whose changes touch DP-8-QAM's phase search, the
-ingress full test and the registers. Every other row is of this version.
+The accuracy and channel-range rows are of an earlier version and were
+not run on this one. Their channels are DP-QPSK and DP-16-QAM, and this
+version's changes are DP-8-QAM's phase search, a register copy in the
+adaptation filters that leaves their results unchanged, and the ingress
+beat numbers. Every other row is of this version.
 
 | result | value | measured by |
 |---|---|---|
@@ -153,6 +157,8 @@ ingress full test and the registers. Every other row is of this version.
 | adaptation set on a context after 12 update periods without it, and commits of `cma_periods` and `rde` ten blocks into a period, 8 contexts | CMA first (LIVE bit 3 clear until 8 updates are formed), each commit taking effect at the next period, no relock and no bit error after lock; every beat bit-exact | `make adapt_resume mode_commit` |
 | one DP-16-QAM context held in CMA 6 dB low beside seven others, half steps on three | the held context never leaves CMA; each of the seven locks after 384 to 1,888 symbols with no bit error after lock, every context checked, and every beat is bit-exact | `make cma_hold` |
 | DP-8-QAM on a clean channel (30 dB), 32 inner points after the pilots of every fifth frame from symbol 9,000, one, three and eight groups | no bit error after acquisition over 17 runs of inner points; every beat bit-exact | `make dp8qam_inner_runs` |
+| DP-8-QAM on a clean channel (30 dB, L = 20 ADC units), runs of one outer pair after the pilots of every second frame: 16 symbols with an inner point every fourth (min build, one and three groups), 32 with one every sixteenth (default and max builds, six groups) | no bit error after acquisition; every beat bit-exact | `make dp8qam_pair_runs dp8qam_pair_runs_default dp8qam_pair_runs_max` |
+| DP-8-QAM, random data on the same channel, min build, six groups, 64,000 symbols | no bit error after acquisition; every beat bit-exact | `make dp8qam_clean_channel` |
 | five beats from the last owned slot of five adjacent groups to the next owned slot, every offset, three builds; bursts at the contract's limit across a grow and a shrink; a beat in the cycle of a flush | every beat within the contract delivered, no drop; the flush-cycle beat kept after a soft reset and dropped by a commit to zero groups | `make ingress_five_groups flush_cycle_beat contract_share_change` |
 | APB reads and unmapped accesses whose access phase is held across the global reset; `irq_o` in every cycle | complete after the reset with the reset values and `PSLVERR`; `irq_o` follows `IRQ_PENDING` one cycle later and is low in reset | `make apb_read_reset irq_registered irq_reset` |
 | cycles in which the counters and flags take their events | every row that the ports can place as specified: drop, flush, bad TDEST, underrun, commit reject, transfer, overflow, reset drop and lock | `make event_cycles event_cycles_ctx6` |
@@ -161,36 +167,36 @@ ingress full test and the registers. Every other row is of this version.
 | format commit and soft reset after the applied frequency left zero; commits of `adapt_en` alone beside free groups | bit-exact from the restart block; the groups never change | `make restart_after_freq adapt_en_commit_groups` |
 | slips on one and eight groups at the new `D`, three steps as in `slips_formats` | every step corrected, bit-exact | `make slips_groups` |
 | CI on this 8-core machine, clean clone of the commit with the last change of RTL and checks (after it only documents changed, and the phase-search bench's reference took its unwrap step over one range, after which `unit_bps` passed again at all three builds), empty HOME, with no other work on the machine | lint, test and elab 790 s, coverage report 1 s, mutants and formal 597 s: 1,388 s for the six targets, within the aim of half an hour; the disk's free space fell by at most 4.2 GB, and `build/` held 1.0 GB at the end | `.ci/run` |
-| synthesis of the whole engine, default build, ASAP7 slow corner | 3,522,225 cells, 533,327 um2, worst setup slack -164 ps (missed, total -805 ps); the eight worst paths run from one adaptation filter's window register to its products, the next twelve (-14 ps) from the bank's forward flag to its accumulators (known issues) | `make synth` |
+| synthesis of the whole engine, default build, ASAP7 slow corner | 3,560,470 cells, 538,430 um2, worst setup slack -4 ps (missed, total -30 ps); the eight failing paths run from the adaptation bank's forward flag to its accumulators, the next from another copy of that flag at +22 ps (known issues) | `make synth` |
 | worst setup slack of each unit alone | table below | `make synth-unit UNIT=...` |
 
 Synthesis of each unit alone, default build, ASAP7 slow corner, with buffer
 trees on nets of four or more register pins. The constraints put 40% of the
 period on every port of the unit, so a path from a unit input is later than
 inside the engine. The slack is the timing report's. The rows of
-`pf_ingress`, `pf_regs` and `pf_bps` are of this version, whose RTL changed
+`pf_sched`, `pf_ingress`, `pf_bps` and `pf_adapt` are of this version, whose RTL changed
 them. The other units' RTL did not change, and their rows are of earlier
 versions (`pf_ffe`'s of the version before those).
 
 | unit | worst setup slack | kind of worst path | cells | area (um2) |
 |---|---|---|---|---|
-| `pf_sched` | +149 ps | `level_i` to `underrun_o`, port to port | 8,016 | 1,226 |
+| `pf_sched` | +143 ps | `level_i` to `issue_o`, port to port | 7,984 | 1,224 |
 | `pf_regs` | +136 ps | `psel_i` to `req_o`, port to port | 9,251 | 1,487 |
-| `pf_ingress` | +113 ps | `pop_ctx_i` to `drop_count_o`, port to port | 8,255 | 4,943 |
+| `pf_ingress` | +93 ps | `pop_ctx_i` to `drop_count_o`, port to port | 8,154 | 4,908 |
 | `pf_ctx_store` | +5 ps | merge of the record into the stored taps | 95,215 | 22,625 |
 | `pf_ffe` (previous version) | +672 ps | final add of the accumulator (stage 4) | 1,319,657 | 196,678 |
 | `pf_foe` | -53 ps (missed) | lane phase register to the Y derotator's phasor register | 149,313 | 21,026 |
 | `pf_foe_est` | +111 ps | CORDIC folded operand to its first iteration | 284,807 | 40,169 |
-| `pf_bps` | +93 ps | a derotator's path, none of the argmin and unwrap in the 20 worst | 998,446 | 136,786 |
+| `pf_bps` | +46 ps | a derotator's path, none of the window, argmin and unwrap in the 20 worst | 1,030,266 | 140,892 |
 | `pf_pilot` | +98 ps | forwarded lock state to the stored state | 94,396 | 15,350 |
 | `pf_demap` | +417 ps | descriptor line to the scaled metric register | 85,605 | 12,295 |
-| `pf_adapt` | +76 ps | gradient sum to the step factor's `3G` register | 423,016 | 71,201 |
+| `pf_adapt` | +70 ps | gradient sum to the step factor's `3G` register | 432,461 | 72,387 |
 | `pf_egress` | +293 ps | read pointer to `m_axis_tuser_o` | 43,865 | 9,083 |
 
 ### Layout
 
-The min build synthesizes to about 830,000 cells (`make gate-synth`), and
-the default build to about 3,515,000 (`make synth`). The flow's run time and memory
+The min build synthesizes to about 847,000 cells (`make gate-synth`), and
+the default build to about 3,560,000 (`make synth`). The flow's run time and memory
 grow quickly with size and the machines are shared, so we lay out the min
 build in pieces of at most about 40,000 synthesized cells. The seven units
 below that size are laid out whole. The FFE, phase search, frequency
@@ -270,16 +276,16 @@ register files and the reset release included, and every path between two
 pieces through the 60 ps budget. It does not cover skew between the clock
 pins of two pieces, which comes out of the sender's output margin and the
 receiver's input margin (the smallest are 3 ps at the output of
-`pf_reset_sync` at BC and 16 ps at the input of `pf_bps_argmin` at WC), the
+`pf_reset_sync` at BC and 13 ps at the input of `pf_bps_argmin` at WC), the
 drive and load of the ports, which the SDC does not set, or the logic that
 is not laid out (`pf_foe`'s two symbol registers, `pf_foe_est`'s format
 shift and output register, and the top's wiring).
 
 | piece | cells | area (um2) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | DRC | unrouted |
 |---|---|---|---|---|---|---|---|
-| `pf_sched` | 3,411 | 447 | 55% | 291 / 387 | 21 / 31 | 0 | 0 |
+| `pf_sched` | 3,404 | 445 | 55% | 290 / 386 | 22 / 31 | 0 | 0 |
 | `pf_regs` | 3,320 | 468 | 54% | 164 / 325 | 35 / 38 | 0 | 0 |
-| `pf_ingress` | 21,544 | 3,004 | 51% | 162 / 320 | 36 / 23 | 0 | 0 |
+| `pf_ingress` | 21,700 | 3,002 | 51% | 99 / 295 | 40 / 27 | 0 | 0 |
 | `pf_ctx_store` | 47,581 | 9,118 | 58% | 589 / 1,185 | 47 / 8 | 0 | 0 |
 | `pf_demap` | 27,370 | 3,688 | 51% | 808 / 1,252 | 44 / 21 | 0 | 0 |
 | `pf_egress` | 16,467 | 2,306 | 51% | 504 / 956 | 36 / 22 | 0 | 0 |
@@ -287,16 +293,16 @@ shift and output register, and the top's wiring).
 | `pf_ffe_input` | 15,116 | 1,703 | 53% | 1,157 / 1,272 | 31 / 24 | 0 | 0 |
 | `pf_ffe_lane` | 27,879 | 3,980 | 48% | 573 / 1,015 | 56 / 26 | 0 | 0 |
 | `pf_ffe_desc_line` | 3,554 | 451 | 63% | 417 / 446 | 24 / 22 | 0 | 0 |
-| `pf_bps_dist` | 47,128 | 6,360 | 50% | 447 / 971 | 54 / 22 | 0 | 0 |
-| `pf_bps_argmin` | 1,192 | 166 | 55% | 1,071 / 1,307 | 16 / 31 | 0 | 0 |
+| `pf_bps_dist` | 48,121 | 6,441 | 49% | 437 / 970 | 50 / 21 | 0 | 0 |
+| `pf_bps_argmin` | 1,473 | 205 | 54% | 1,029 / 1,310 | 13 / 30 | 0 | 0 |
 | `pf_rotate` | 2,737 | 353 | 49% | 538 / 994 | 21 / 29 | 0 | 0 |
 | `pf_cordic` | 3,232 | 517 | 48% | 878 / 1,245 | 39 / 22 | 0 | 0 |
 | `pf_adapt_cma` | 2,403 | 347 | 49% | 405 / 936 | 23 / 25 | 0 | 0 |
 | `pf_rotate_forward` | 3,081 | 403 | 49% | 542 / 995 | 32 / 31 | 0 | 0 |
 | `pf_bps_delay` | 27,506 | 3,891 | 51% | 1,070 / 1,248 | 50 / 35 | 0 | 0 |
 | `pf_bps_desc_line` | 8,536 | 1,138 | 60% | 415 / 445 | 35 / 19 | 0 | 0 |
-| `pf_bps_window` | 3,618 | 501 | 56% | 532 / 984 | 22 / 32 | 0 | 0 |
-| `pf_bps_unwrap` | 168 | 27 | 54% | 821 / 1,127 | 28 / 17 | 0 | 0 |
+| `pf_bps_window` | 4,450 | 630 | 53% | 553 / 987 | 18 / 28 | 0 | 0 |
+| `pf_bps_unwrap` | 513 | 73 | 51% | 730 / 1,086 | 23 / 24 | 0 | 0 |
 | `pf_bps_theta` | 2,764 | 440 | 51% | 900 / 1,170 | 32 / 22 | 0 | 0 |
 | `pf_bps_feed` | 4,747 | 541 | 68% | 754 / 1,096 | 26 / 33 | 0 | 0 |
 | `pf_bps_rotate_1` | 2,944 | 378 | 49% | 527 / 984 | 53 / 30 | 0 | 0 |
@@ -308,8 +314,8 @@ shift and output register, and the top's wiring).
 | `pf_bps_rotate_7` | 2,961 | 382 | 49% | 526 / 985 | 47 / 32 | 0 | 0 |
 | `pf_adapt_delay` | 9,746 | 5,026 | 35% | 987 / 1,066 | 41 / 22 | 0 | 0 |
 | `pf_adapt_dd` | 25,949 | 3,405 | 49% | 589 / 1,041 | 47 / 20 | 0 | 0 |
-| `pf_adapt_grad` | 45,125 | 6,089 | 51% | 116 / 767 | 56 / 34 | 0 | 0 |
-| `pf_adapt_grad_inverted` | 43,953 | 6,086 | 51% | 92 / 756 | 54 / 29 | 0 | 0 |
+| `pf_adapt_grad` | 45,123 | 6,250 | 51% | 94 / 759 | 44 / 35 | 0 | 0 |
+| `pf_adapt_grad_inverted` | 46,622 | 6,338 | 51% | 93 / 755 | 46 / 34 | 0 | 0 |
 | `pf_adapt_bank` | 43,725 | 5,823 | 60% | 270 / 1,030 | 47 / 30 | 0 | 0 |
 | `pf_adapt_step` | 71,835 | 8,349 | 46% | 129 / 812 | 56 / 27 | 0 | 0 |
 | `pf_adapt_radii` | 855 | 127 | 51% | 1,179 / 1,303 | 18 / 25 | 0 | 0 |
@@ -323,9 +329,14 @@ shift and output register, and the top's wiring).
 | `pf_foe_desc_line` | 558 | 84 | 59% | 1,198 / 1,310 | 21 / 26 | 0 | 0 |
 | `pf_reset_sync` | 10 | 3 | 5% | 1,266 / 1,345 | 32 / 3 | 0 | 0 |
 
-Every row is from `make pnr-PIECE` and `make equiv-PIECE` on this version,
-read by `make pnr-report`, and every routed netlist was proved equal to its
-RTL. `pf_ffe_input` has about 4,000 ports on 1,000 um2
+Every row is from `make pnr-PIECE` and `make equiv-PIECE`, read by
+`make pnr-report`, and every routed netlist was proved equal to its RTL.
+The rows of the eight pieces whose modules changed in this version
+(`pf_sched`, `pf_ingress`, `pf_bps_dist`, `pf_bps_window`, `pf_bps_argmin`,
+`pf_bps_unwrap`, `pf_adapt_grad` and `pf_adapt_grad_inverted`) are of this
+version. The other 37 were not laid out again. Their modules did not
+change, and the package only gained the phase search's twin constants and
+pair type, which none of them uses. `pf_ffe_input` has about 4,000 ports on 1,000 um2
 of cells, so it is floorplanned at 30% utilization with a pin on every track
 (`syn/config.mk`). The clock reaches the registers and register files of
 `pf_adapt_step` and `pf_adapt_delay` well over the hold budget after the
@@ -342,28 +353,30 @@ they include the buffers of the clock tree and of timing repair.
 `pf_ctx_store` also holds 28 register file macros.
 
 `make pnr` also prints each piece's synthesized size. The largest are
-41,196 (`pf_bps_dist`), 39,265 (`pf_adapt_step`) and 37,275
-(`pf_adapt_grad`). No step of the flow took more than 61 s or 0.94 GB. With
+42,344 (`pf_bps_dist`), 39,265 (`pf_adapt_step`) and 37,331
+(`pf_adapt_grad_inverted`). In the last run of all 45 pieces, on an
+earlier version, no step of the flow took more than 61 s or 0.94 GB. With
 synthesis and the equivalence proof, a piece took 34 s to 7.4 minutes on two
 cores of the router (`PF_PNR_CORES=2`), and the 45 pieces took 105 minutes
 together, two at a time in about 57 minutes, on an 8-core machine that was
-running simulations and syntheses beside them.
+running simulations and syntheses beside them. The eight pieces of this
+version took about 12 minutes, one after another on two cores each.
 
 | result | value | measured by |
 |---|---|---|
-| synthesis of the min build, ASAP7 slow corner | 831,734 cells, 130,467 um2, worst setup slack +5 ps (met), from a decision-directed rotator's cosine register in the adaptation to its product | `make gate-synth` |
+| synthesis of the min build, ASAP7 slow corner | 846,773 cells, 132,316 um2, worst setup slack +24 ps (met), from the adaptation bank's forward flag to its accumulators | `make gate-synth` |
 | `share_4` on the synthesized min build, against the model | pass, 600 beats checked | `make gate-test` |
 | control outputs from an unknown start, synthesized min build | known in all 65 checks, in reset and over 64 cycles after it | `make reset-check` |
-| routed netlists proved equal to the RTL | all 45 pieces | `make equiv-PIECE` after each `make pnr-PIECE` |
+| routed netlists proved equal to the RTL | all 45 pieces, the eight whose modules changed on this version and the other 37 on earlier ones | `make equiv-PIECE` after each `make pnr-PIECE` |
 
 ## Release status
 
 We do not call this block released. The checks below were run on this
 version unless the row says otherwise. The known issues that follow keep it
-from release: the whole engine misses 425 MHz in synthesis by 164 ps,
+from release: the whole engine misses 425 MHz in synthesis by 4 ps,
 `pf_foe` alone misses 425 MHz, one DP-16-QAM channel of the channel ranges
-misses its BER bound, `format_reconfig_28` keeps bit errors after its
-relock, and DP-8-QAM makes bit bursts at the image of an outer pair.
+misses its BER bound, and `format_reconfig_28` keeps bit errors after its
+relock.
 
 | check | state | target |
 |---|---|---|
@@ -373,11 +386,11 @@ relock, and DP-8-QAM makes bit bursts at the image of an outer pair.
 | line, branch and cover-point coverage, 101 of 102 tests (without the known failure) | 96.5% / 94.6% / 100% (212 of 212 bins), targets of 90%, 90% and every cover point met | `make coverage` |
 | formal proofs, min build | 4 of 4 proofs (three by k-induction, one by PDR) and 4 of 4 cover runs passed | `make formal` |
 | planted faults, 31 rows | 30 killed, 1 waived as equivalent (m40), none survived | `make mutants` |
-| whole-engine synthesis at 425 MHz, default build | missed: -164 ps (total -805 ps), 3,522,225 cells, 533,327 um2 | `make synth` |
-| each unit alone at 425 MHz, default build | `pf_ingress`, `pf_regs` and `pf_bps` run on this version met; of the rows of earlier versions, whose RTL did not change, `pf_foe` missed (-53 ps) | `make synth-unit UNIT=...` |
-| whole-engine synthesis at 425 MHz, min build | met: +5 ps, 831,734 cells, 130,467 um2 | `make gate-synth` |
-| layout of the min build's pieces, WC and BC, setup and hold with the composed hold budget | all 45 pieces met, with no DRC and nothing unrouted | `make pnr-PIECE` |
-| routed netlists equal to their RTL | all 45 pieces proved | `make equiv-PIECE` for each piece |
+| whole-engine synthesis at 425 MHz, default build | missed: -4 ps (total -30 ps), 3,560,470 cells, 538,430 um2 | `make synth` |
+| each unit alone at 425 MHz, default build | `pf_sched`, `pf_ingress`, `pf_bps` and `pf_adapt` run on this version met; of the rows of earlier versions, whose RTL did not change, `pf_foe` missed (-53 ps) | `make synth-unit UNIT=...` |
+| whole-engine synthesis at 425 MHz, min build | met: +24 ps, 846,773 cells, 132,316 um2 | `make gate-synth` |
+| layout of the min build's pieces, WC and BC, setup and hold with the composed hold budget | all 45 pieces met, with no DRC and nothing unrouted; the eight whose modules changed laid out on this version, the other 37 on earlier ones | `make pnr-PIECE` |
+| routed netlists equal to their RTL | all 45 pieces proved (eight on this version) | `make equiv-PIECE` for each piece |
 | gate-level top-level test, synthesized min build | `share_4` passes, 600 beats against the model | `make gate-test` |
 | control outputs from an unknown start, synthesized min build | all known, 65 checks | `make reset-check` |
 | accuracy against the floating-point model, and the engine on the same vectors | previous version, not run on this one: within both bounds (-0.4% BER, +0.02 dB); the engine bit-exact on all 5,500 beats | `make accuracy` |
@@ -387,24 +400,23 @@ relock, and DP-8-QAM makes bit bursts at the image of an outer pair.
 ## Known issues
 
 - The whole engine misses 425 MHz in synthesis (`make synth`, default
-  build): -164 ps, total -805 ps, on this version, whose changes are
-  elsewhere. The eight worst paths run from the window register of the
-  adaptation filter of output X and input X into its products (-164 to
-  -18 ps), which drives 55 gate pins without a buffer tree, and the next
-  twelve (-14 ps) from the adaptation bank's forward flag, which drives 92
-  loads, into its accumulators. The best figure, -90 ps, came from the
-  previous version, whose two attempts follow. The first run, with the ingress head number's successor
-  registered (the pop no longer enters a carry chain) and per-lane-group
-  copies of the pilot unit's forward flag and hunt counts, took the
-  scheduler-to-ingress and pilot paths of the previous version out of the
-  20 worst, and missed by 242 ps (total -2,054 ps) at the window registers
-  of two filters of one input, which synthesis had joined into one register
-  driving 58 loads. The second holds one of those two registers
-  complemented, so they stay apart, and gave -90 ps. The remaining paths
-  start at the window register of the filter that holds it uncomplemented,
-  in one of its four instances. The next step is a copy of that register
-  per pair of products, structurally different from the other copies, or a
-  product split one stage further.
+  build) by 4 ps, total -30 ps, over eight paths from the adaptation bank's
+  forward flag to its accumulators. The bank keeps a copy of the flag per
+  filter, but the copies are equal and synthesis joins them, so one
+  register selects every accumulator's base. The next paths start at
+  another copy at +22 ps. The previous version missed by 164 ps from the
+  adaptation filter's window register, which drove 55 gate pins. Two
+  changes of this version took that and the paths that followed it out.
+  The filter holds the window once per error part, each copy cleared while
+  its own error part is zero, so each drives half the products and no copy
+  equals another filter's (a run with only this change gave -40 ps). The
+  scheduler's slot counter then led, through the current group's owner,
+  the pop and the ingress beat numbers. The scheduler now registers the
+  owner and valid bit of the current group from the next slot's entry, and
+  the ingress forms the next beat number from the head number and the
+  level, with every sum starting at registers. The mend left is a bank
+  forward flag per filter that synthesis cannot join, or the forward choice
+  folded into the base register.
 - `pf_foe` alone misses 425 MHz (`make synth-unit UNIT=pf_foe`): -53 ps
   (total -562 ps), from the derotators' phase register into the phasor
   table lookup and its negation. The first run of the split unit gave
@@ -526,14 +538,20 @@ relock, and DP-8-QAM makes bit bursts at the image of an outer pair.
   register file macro's simulation model both return the old word there,
   but the real macro's read-during-write behaviour is not known, and the
   default build with macros relies on it.
-- DP-8-QAM makes bursts of bit errors on a clean channel after acquisition
-  at PHASES 8. A rotation by 36.87 degrees turns the outer pair (3L, L),
-  (-3L, -L) onto (3L, -L), (-3L, L), so a window of one outer pair with few
-  inner points scores nearly as well at that image as at the carrier, and
-  the unwrap steps to it for one sub-block. `dp8qam_pair_runs` (min build,
-  runs of one outer pair with an inner point every fourth symbol) fails on
-  it at one and three groups and is listed as a known failure. The image
-  also lies near a test phase at PHASES 16 and 32.
+- At PHASES 8 the test phases of DP-8-QAM are 22.5 degrees apart, so the
+  carrier can lie 11.25 degrees from the nearest, and an outer point with
+  noise against that offset is decided wrong. On a clean channel (L = 20
+  ADC units, 30 dB, 10 ps DGD, pilot period 83, six groups) the bit-exact
+  model gave such isolated single-bit errors in 5 of 56 seeds of 2^18
+  symbols after warm-up, one in each, where the rule before the twin rule
+  gave 280 bit errors in bursts in 37 of them. That run used the model's driver from a
+  scratch script outside the project, not a make target. PHASES 16 on the
+  same channel gave none.
+- The twin rule's first windows after a restart, with the estimate at its
+  initial value, can step to an image, and with the estimate a quarter turn
+  off a window of pair A is sent to its image (review cases H3 and H4).
+  Both last a few sub-blocks during acquisition or until the slip that the
+  pilots correct, and no test measures them.
 - For an ambiguous DP-8-QAM window the unwrap follows at most an eighth of a
   turn per sub-block, half the range of the other windows, so a residual
   frequency offset above about 1/64 turn per symbol turns such a window to
