@@ -471,7 +471,7 @@ inside the store and an applied record formed with ``adapt_en`` clear are
 reached.
 
 The phase-search bench (``unit_bps``, ``_min``, ``_max``) runs ``pf_bps`` on
-about 3,300 blocks per build in all four formats and compares every output
+about 5,000 blocks per build in all four formats and compares every output
 symbol and the decision-directed feed with its own reference of the rules.
 Most DP-8-QAM blocks belong to twin runs, in which the carrier moves to a
 chosen step from ``u`` and stays there for two to four blocks. Their

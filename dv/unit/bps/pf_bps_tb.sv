@@ -4,7 +4,7 @@ module pf_bps_tb;
   import pf_pkg::*;
   import pf_unit_ref_pkg::*;
 
-  localparam int Blocks = 4000;
+  localparam int Blocks = 6000;
   localparam int Ring = 32;
   localparam int WatchdogCycles = Blocks + 400;
   localparam int Sub = 8;
@@ -602,7 +602,7 @@ module pf_bps_tb;
     if (restart || twin_left[c] == 0) begin
       twin_left[c] = 2 + int'(rand32() % 3);
       jump = 1'b1;
-      lead = !restart && (rand32() % 2) == 0;
+      lead = !restart && (rand32() % 4) == 0;
       twin_pending[c] = 1'b0;
     end else if (twin_pending[c]) begin
       jump = 1'b1;
@@ -810,9 +810,9 @@ module pf_bps_tb;
         desc_in.cfg.foe_alpha = ALPHA_W'(rand32());
         twin = ctx_format[c] == FMT_8QAM && (twin_left[c] > 0 || (rand32() % 3) != 0);
 
-        // The window after a silent lead holds 8 inner decisions and never passes the gate,
-        // so half the twin runs start on a restart of the same configuration instead.
-        if (twin && twin_left[c] == 0 && (rand32() % 2) == 0) desc_in.restart = 1'b1;
+        // The window after a silent lead holds 8 inner decisions and never passes the gate, so
+        // two twin runs in three start on a restart of the same configuration instead.
+        if (twin && twin_left[c] == 0 && (rand32() % 3) != 0) desc_in.restart = 1'b1;
         if (twin) begin
           twin_block(c, desc_in.restart);
         end else begin
