@@ -166,7 +166,7 @@ beat numbers. Every other row is of this version.
 | records with adaptation off, the estimate still applied at `n + D`; `foe_en` cleared and set again | bit-exact and no bit error after lock; 217 records with a zero tap update applied over the three runs | `make foe_track_adapt_off` |
 | format commit and soft reset after the applied frequency left zero; commits of `adapt_en` alone beside free groups | bit-exact from the restart block; the groups never change | `make restart_after_freq adapt_en_commit_groups` |
 | slips on one and eight groups at the new `D`, three steps as in `slips_formats` | every step corrected, bit-exact | `make slips_groups` |
-| CI on this 8-core machine, clean clone of the commit with the last change of RTL and checks (after it only documents changed, and the phase-search bench's reference took its unwrap step over one range, after which `unit_bps` passed again at all three builds), empty HOME, with no other work on the machine | lint, test and elab 790 s, coverage report 1 s, mutants and formal 597 s: 1,388 s for the six targets, within the aim of half an hour; the disk's free space fell by at most 4.2 GB, and `build/` held 1.0 GB at the end | `.ci/run` |
+| CI on this 8-core machine, clean clone of the commit with the last change of RTL and checks (after it only documents changed, and the phase-search bench's run length and twin-run starts, after which `unit_bps`, `unit_bps_min` and `unit_bps_max` were run again and passed), empty HOME, with no other work on the machine | lint, test and elab 654 s, coverage report 1 s, mutants and formal 715 s: 1,370 s for the six targets, within the aim of half an hour; the disk's free space fell by at most 3.5 GB, and `build/` held 1.1 GB at the end | `.ci/run` |
 | synthesis of the whole engine, default build, ASAP7 slow corner | 3,560,470 cells, 538,430 um2, worst setup slack -4 ps (missed, total -30 ps); the eight failing paths run from the adaptation bank's forward flag to its accumulators, the next from another copy of that flag at +22 ps (known issues) | `make synth` |
 | worst setup slack of each unit alone | table below | `make synth-unit UNIT=...` |
 
@@ -381,9 +381,9 @@ relock.
 | check | state | target |
 |---|---|---|
 | lint, Verilator `-Wall` and slang, three builds and the macro build | passes | `make lint` |
-| unit and top-level tests | 111 passed, 0 failed; `format_reconfig_28` fails on its named failure (known issues) | `make test` |
+| unit and top-level tests | 115 passed, 0 failed; `format_reconfig_28` fails on its named failure (known issues) | `make test` |
 | synthesis lint (latches, loops, undriven and multiply driven nets) | passes | `make elab` |
-| line, branch and cover-point coverage, 101 of 102 tests (without the known failure) | 96.5% / 94.6% / 100% (212 of 212 bins), targets of 90%, 90% and every cover point met | `make coverage` |
+| line, branch and cover-point coverage, 105 of 106 tests (without the known failure) | 96.7% / 94.9% / 100% (212 of 212 bins), targets of 90%, 90% and every cover point met | `make coverage` |
 | formal proofs, min build | 4 of 4 proofs (three by k-induction, one by PDR) and 4 of 4 cover runs passed | `make formal` |
 | planted faults, 31 rows | 30 killed, 1 waived as equivalent (m40), none survived | `make mutants` |
 | whole-engine synthesis at 425 MHz, default build | missed: -4 ps (total -30 ps), 3,560,470 cells, 538,430 um2 | `make synth` |
