@@ -167,7 +167,7 @@ beat numbers. Every other row is of this version.
 | format commit and soft reset after the applied frequency left zero; commits of `adapt_en` alone beside free groups | bit-exact from the restart block; the groups never change | `make restart_after_freq adapt_en_commit_groups` |
 | slips on one and eight groups at the new `D`, three steps as in `slips_formats` | every step corrected, bit-exact | `make slips_groups` |
 | CI on this 8-core machine, clean clone of the commit with the last change of RTL and checks (after it only documents changed, and the phase-search bench's run length and twin-run starts, after which `unit_bps`, `unit_bps_min` and `unit_bps_max` were run again and passed), empty HOME, with no other work on the machine | lint, test and elab 654 s, coverage report 1 s, mutants and formal 715 s: 1,370 s for the six targets, within the aim of half an hour; the disk's free space fell by at most 3.5 GB, and `build/` held 1.1 GB at the end | `.ci/run` |
-| synthesis of the whole engine, default build, ASAP7 slow corner | 3,560,470 cells, 538,430 um2, worst setup slack -4 ps (missed, total -30 ps); the eight failing paths run from the adaptation bank's forward flag to its accumulators, the next from another copy of that flag at +22 ps (known issues) | `make synth` |
+| synthesis of the whole engine, default build, ASAP7 slow corner | 3,560,470 cells, 538,430 um2, worst setup slack -4 ps (missed, total -30 ps); the eight failing paths run from one copy of the adaptation bank's forward flag to its accumulators, the next from the other copies at +22 ps (known issues) | `make synth` |
 | worst setup slack of each unit alone | table below | `make synth-unit UNIT=...` |
 
 Synthesis of each unit alone, default build, ASAP7 slow corner, with buffer
@@ -402,9 +402,9 @@ relock.
 - The whole engine misses 425 MHz in synthesis (`make synth`, default
   build) by 4 ps, total -30 ps, over eight paths from the adaptation bank's
   forward flag to its accumulators. The bank keeps a copy of the flag per
-  filter, but the copies are equal and synthesis joins them, so one
-  register selects every accumulator's base. The next paths start at
-  another copy at +22 ps. The previous version missed by 164 ps from the
+  filter, and each copy selects the base of its filter's sums for the
+  accumulators of every context. The next paths start at the other copies
+  at +22 ps. The previous version missed by 164 ps from the
   adaptation filter's window register, which drove 55 gate pins. Two
   changes of this version took that and the paths that followed it out.
   The filter holds the window once per error part, each copy cleared while
@@ -414,9 +414,9 @@ relock.
   the pop and the ingress beat numbers. The scheduler now registers the
   owner and valid bit of the current group from the next slot's entry, and
   the ingress forms the next beat number from the head number and the
-  level, with every sum starting at registers. The mend left is a bank
-  forward flag per filter that synthesis cannot join, or the forward choice
-  folded into the base register.
+  level, with every sum starting at registers. The mend left is more
+  copies of the bank's forward flag, per part of each filter's sums, or the
+  forward choice folded into the base register.
 - `pf_foe` alone misses 425 MHz (`make synth-unit UNIT=pf_foe`): -53 ps
   (total -562 ps), from the derotators' phase register into the phasor
   table lookup and its negation. The first run of the split unit gave
