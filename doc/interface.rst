@@ -1008,8 +1008,9 @@ was in force at that slot. In each cycle:
    high, the owner's head block is presented.
 2. Otherwise the next context in round-robin order after the last one
    presented by this rule, whose queue holds a block and whose ready bit of
-   cycle ``t - 1`` is high, is presented. After reset the search starts at
-   context 0.
+   cycle ``t - 1`` is high, is presented. A beat counts as presented by
+   this rule whether or not it transfers. After the global reset the search
+   starts at context 0, and a soft reset does not move it.
 3. Otherwise, if the owner's queue holds a block, it is presented.
 4. Otherwise ``m_axis_tvalid_o`` is low.
 

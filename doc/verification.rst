@@ -246,6 +246,11 @@ are bound into every top-level run and into the context store bench.
    * - ``egress_valid_fall``
      - a ready bit low for one cycle in eight, at each phase, beside an
        underrunning context, so that TVALID falls without a transfer
+   * - ``egress_round_robin``, ``_min``, ``_max``
+     - every beat predicted from the four egress rules, round robin
+       included, over passes that each start at a global reset with full
+       queues released at once and go on with random block counts and random
+       ready bits (round-robin check below)
    * - ``ingress_five_groups``, ``_min``, ``_max``
      - a context on five adjacent groups, at every offset, gets one beat in
        each cycle from its last owned slot to its next one, all within the
@@ -302,6 +307,23 @@ owner check on the live ready bits instead and turn the probe off, which was
 the rule before the ready bits were registered. The port checks have no AXI4-Stream hold
 check, because a beat that does not transfer may be replaced, or TVALID may
 fall, when its ready bit falls after the selection.
+
+``egress_round_robin`` turns on a second monitor, which predicts TVALID and
+TDEST in every cycle from the four rules and fails on any difference. It
+counts the blocks of each queue, so the test fills the queues with every
+ready bit low, waits until the last block has arrived, and only then turns
+the monitor on and releases the ready bits. The monitor's round-robin
+position is reset with the engine, and while it is off no ready bit is high
+with a block queued, because a rule-2 beat that it does not see would move
+the position. Passes alternate between free groups, which leave some cycles
+without an owner, and all eight groups. The first window of a pass releases
+every full queue at once, timed with free groups so that the first cycle to
+see the ready bits high has no owner and its rule-2 search must start at
+context 0. Halfway through each pass one context takes a soft reset with
+its queue empty, and the monitor's position carries on across it. The test
+fails if rules 1, 2 and 3, a rule-2 cycle with two or more candidates, and a
+first rule-2 cycle after a reset with context 0 among several candidates do
+not each occur at least once.
 
 The format tests' own source gives ``L`` 32 ADC units in every
 format, so the recommended ``sym_level`` of 128 applies. The channel files

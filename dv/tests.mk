@@ -141,6 +141,13 @@ $(foreach t,egress_full_calendar_1 egress_full_calendar_8,$(eval $(call pf_tb_te
 TESTS += props_formats_soft_reset settings_sweep generation_wrap $(PF_TB_EGRESS_TESTS) egress_full_calendar_1 egress_full_calendar_8
 SIM_TESTS += props_formats_soft_reset
 
+# egress_round_robin predicts the beat of every cycle from the four rules, the round robin among
+# them, on each build.
+$(eval $(call pf_tb_test,egress_round_robin,egress_round_robin,rtl/pf_build_default.f))
+$(eval $(call pf_tb_test,egress_round_robin_min,egress_round_robin,rtl/pf_build_min.f))
+$(eval $(call pf_tb_test,egress_round_robin_max,egress_round_robin,rtl/pf_build_max.f))
+TESTS += egress_round_robin egress_round_robin_min egress_round_robin_max
+
 # The first step of the slips files lands on the second pilot of a frame (3001 is 1 modulo 40), so
 # this run puts it on a data symbol.
 $(eval $(call pf_tb_vectors,slips_data_symbol,--syms-per-block 8 --blocks 1200 --pilot-period 40 --slips 3005 6000))

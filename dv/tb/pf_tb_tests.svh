@@ -233,3 +233,4 @@ end
 `include "pf_test_apb_irq.svh"
 `include "pf_test_ingress_contract.svh"
 `include "pf_test_event_cycles.svh"
+`include "pf_test_egress_round_robin.svh"
