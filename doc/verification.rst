@@ -325,6 +325,15 @@ fails if rules 1, 2 and 3, a rule-2 cycle with two or more candidates, and a
 first rule-2 cycle after a reset with context 0 among several candidates do
 not each occur at least once.
 
+Beside rows m51 and m52, 31 further one-line faults of the egress selection
+and output multiplexer were applied one at a time to copies of the RTL and
+run against ``egress_round_robin`` on the default build, outside the table.
+29 failed it. The other two passed every egress test and ``share_4_28``, and
+we found no state in which they change an output. The ready register's reset
+value only matters while every queue is empty, and the ordering loop reaches
+its ``k < c`` test only for ``k`` other than ``c``, where ``k <= c`` gives
+the same. Neither has an equivalence proof.
+
 The format tests' own source gives ``L`` 32 ADC units in every
 format, so the recommended ``sym_level`` of 128 applies. The channel files
 use the generator's ``--amplitude`` for the same level (22.6, 32, 55.4 and
