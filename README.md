@@ -161,12 +161,13 @@ beat numbers. Every other row is of this version.
 | DP-8-QAM, random data on the same channel, min build, six groups, 64,000 symbols | no bit error after acquisition; every beat bit-exact | `make dp8qam_clean_channel` |
 | five beats from the last owned slot of five adjacent groups to the next owned slot, every offset, three builds; bursts at the contract's limit across a grow and a shrink; a beat in the cycle of a flush | every beat within the contract delivered, no drop; the flush-cycle beat kept after a soft reset and dropped by a commit to zero groups | `make ingress_five_groups flush_cycle_beat contract_share_change` |
 | APB reads and unmapped accesses whose access phase is held across the global reset; `irq_o` in every cycle | complete after the reset with the reset values and `PSLVERR`; `irq_o` follows `IRQ_PENDING` one cycle later and is low in reset | `make apb_read_reset irq_registered irq_reset` |
+| the egress beat of every cycle against the four egress rules, round robin included, three builds: six passes from a global reset, full queues released at once, then random block counts and random ready bits, one soft reset halfway | every beat as predicted (default build: 460 beats, 593 rule-2 cycles, 160 of them with two or more candidates); planted faults m51 and m52 fail it | `make egress_round_robin egress_round_robin_min egress_round_robin_max` |
 | cycles in which the counters and flags take their events | every row that the ports can place as specified: drop, flush, bad TDEST, underrun, commit reject, transfer, overflow, reset drop and lock | `make event_cycles event_cycles_ctx6` |
 | the tap-update loop on every share, one context back to back at `D` = 6 to 48 | every pass leaves CMA and holds lock, and the shortest periods (1 and 2 blocks) are bit-exact | `make update_delay_corner` |
 | records with adaptation off, the estimate still applied at `n + D`; `foe_en` cleared and set again | bit-exact and no bit error after lock; 217 records with a zero tap update applied over the three runs | `make foe_track_adapt_off` |
 | format commit and soft reset after the applied frequency left zero; commits of `adapt_en` alone beside free groups | bit-exact from the restart block; the groups never change | `make restart_after_freq adapt_en_commit_groups` |
 | slips on one and eight groups at the new `D`, three steps as in `slips_formats` | every step corrected, bit-exact | `make slips_groups` |
-| CI on this 8-core machine, clean clone of the commit with the last change of RTL and checks (after it only documents changed, and the phase-search bench's run length and twin-run starts, after which `unit_bps`, `unit_bps_min` and `unit_bps_max` were run again and passed), empty HOME, with no other work on the machine | lint, test and elab 654 s, coverage report 1 s, mutants and formal 715 s: 1,370 s for the six targets, within the aim of half an hour; the disk's free space fell by at most 3.5 GB, and `build/` held 1.1 GB at the end | `.ci/run` |
+| CI on this 8-core machine, clean clone of the commit with the last change of RTL and checks (after it only documents changed), empty HOME, with no other work on the machine | lint, test and elab 698 s, coverage report 1 s, mutants and formal 664 s: 1,363 s for the six targets (22 min 45 s wall), within the aim of half an hour; the disk's free space fell by at most 3.6 GB, and `build/` held 1.1 GB at the end | `.ci/run` |
 | synthesis of the whole engine, default build, ASAP7 slow corner | 3,560,470 cells, 538,430 um2, worst setup slack -4 ps (missed, total -30 ps); the eight failing paths run from one copy of the adaptation bank's forward flag to its accumulators, the next from the other copies at +22 ps (known issues) | `make synth` |
 | worst setup slack of each unit alone | table below | `make synth-unit UNIT=...` |
 
@@ -381,11 +382,11 @@ relock.
 | check | state | target |
 |---|---|---|
 | lint, Verilator `-Wall` and slang, three builds and the macro build | passes | `make lint` |
-| unit and top-level tests | 115 passed, 0 failed; `format_reconfig_28` fails on its named failure (known issues) | `make test` |
+| unit and top-level tests | 118 passed, 0 failed; `format_reconfig_28` fails on its named failure (known issues) | `make test` |
 | synthesis lint (latches, loops, undriven and multiply driven nets) | passes | `make elab` |
-| line, branch and cover-point coverage, 105 of 106 tests (without the known failure) | 96.7% / 94.9% / 100% (212 of 212 bins), targets of 90%, 90% and every cover point met | `make coverage` |
+| line, branch and cover-point coverage, 108 of 109 tests (without the known failure) | 96.7% / 94.9% / 100% (212 of 212 bins), targets of 90%, 90% and every cover point met | `make coverage` |
 | formal proofs, min build | 4 of 4 proofs (three by k-induction, one by PDR) and 4 of 4 cover runs passed | `make formal` |
-| planted faults, 31 rows | 30 killed, 1 waived as equivalent (m40), none survived | `make mutants` |
+| planted faults, 33 rows | 32 killed, 1 waived as equivalent (m40), none survived | `make mutants` |
 | whole-engine synthesis at 425 MHz, default build | missed: -4 ps (total -30 ps), 3,560,470 cells, 538,430 um2 | `make synth` |
 | each unit alone at 425 MHz, default build | `pf_sched`, `pf_ingress`, `pf_bps` and `pf_adapt` run on this version met; of the rows of earlier versions, whose RTL did not change, `pf_foe` missed (-53 ps) | `make synth-unit UNIT=...` |
 | whole-engine synthesis at 425 MHz, min build | met: +24 ps, 846,773 cells, 132,316 um2 | `make gate-synth` |
