@@ -24,18 +24,20 @@ always @(negedge clk_i) begin
     automatic int owner = rule_owner(cycle);
     automatic int expected = -1;
     automatic int rule = 4;
-    automatic int candidates = 0;
+    automatic logic [CONTEXTS-1:0] eligible;  // holds a block, ready in the cycle before
+    automatic int candidates;
     automatic int seen = m_axis_tvalid_o ? int'(m_axis_tdest_o) : -1;
-    for (int c = 0; c < CONTEXTS; c++) if (rr_queued[c] > 0 && rr_ready_last[c]) candidates++;
+    for (int c = 0; c < CONTEXTS; c++) eligible[c] = rr_queued[c] > 0 && rr_ready_last[c];
+    candidates = $countones(eligible);
 
     // PREDICTION
-    if (owner >= 0 && rr_queued[owner] > 0 && rr_ready_last[owner]) begin
+    if (owner >= 0 && eligible[owner]) begin
       expected = owner;
       rule = 1;
     end else if (candidates > 0) begin
       for (int step = 1; step <= CONTEXTS; step++) begin
         automatic int c = (rr_last + step) % CONTEXTS;
-        if (rr_queued[c] > 0 && rr_ready_last[c]) begin
+        if (eligible[c]) begin
           expected = c;
           break;
         end
@@ -55,7 +57,7 @@ always @(negedge clk_i) begin
     rr_rule_cycles[rule]++;
     if (rule == 2) begin
       if (candidates > 1) rr_contested++;
-      if (rr_first && candidates > 1 && rr_queued[0] > 0 && rr_ready_last[0]) rr_first_contested++;
+      if (rr_first && candidates > 1 && eligible[0]) rr_first_contested++;
       rr_first = 1'b0;
       rr_last  = expected;
     end
