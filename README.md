@@ -167,7 +167,7 @@ beat numbers. Every other row is of this version.
 | records with adaptation off, the estimate still applied at `n + D`; `foe_en` cleared and set again | bit-exact and no bit error after lock; 217 records with a zero tap update applied over the three runs | `make foe_track_adapt_off` |
 | format commit and soft reset after the applied frequency left zero; commits of `adapt_en` alone beside free groups | bit-exact from the restart block; the groups never change | `make restart_after_freq adapt_en_commit_groups` |
 | slips on one and eight groups at the new `D`, three steps as in `slips_formats` | every step corrected, bit-exact | `make slips_groups` |
-| CI on this 8-core machine, clean clone of the commit with the last change of RTL and checks (after it only documents changed), empty HOME, with no other work on the machine | lint, test and elab 698 s, coverage report 1 s, mutants and formal 664 s: 1,363 s for the six targets (22 min 45 s wall), within the aim of half an hour; the disk's free space fell by at most 3.6 GB, and `build/` held 1.1 GB at the end | `.ci/run` |
+| CI on this 8-core machine, clean clone of the commit with the last change of RTL and checks (after it only documents changed), empty HOME, with no other work on the machine | lint, test and elab 576 s, coverage report 1 s, mutants and formal 565 s: 1,142 s for the six targets (19 min 5 s wall), within the aim of half an hour; the disk's free space fell by at most 3.6 GB, and `build/` held 1.1 GB at the end | `.ci/run` |
 | synthesis of the whole engine, default build, ASAP7 slow corner | 3,560,470 cells, 538,430 um2, worst setup slack -4 ps (missed, total -30 ps); the eight failing paths run from one copy of the adaptation bank's forward flag to its accumulators, the next from the other copies at +22 ps (known issues) | `make synth` |
 | worst setup slack of each unit alone | table below | `make synth-unit UNIT=...` |
 
